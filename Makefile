@@ -1,0 +1,54 @@
+# Kolwezi-RTR build and test entry points
+
+KZ_ROOT := $(abspath .)
+export KZ_ROOT
+BUILD_DIR ?= $(KZ_ROOT)/build
+SEED ?= 1
+JOBS ?= $(shell nproc)
+
+include tools/tools.mk
+
+RTL_F := $(KZ_ROOT)/rtl/kz_router.f
+
+# Shipped builds
+BUILDS := full nodetour norelay
+DEFINES_full :=
+DEFINES_nodetour := +define+KZ_DETOUR_TABLE=0
+DEFINES_norelay := +define+KZ_CONTROL_RELAY=0
+
+.PHONY: all ci lint elab test test-unit test-net synth model pnr clean
+all: lint elab test
+
+# What CI runs
+ci: lint elab test
+
+# Lint
+# SYNCASYNCNET: assertions sample the asynchronous reset in disable iff
+VERILATOR_LINT_FLAGS := --lint-only -Wall -Wno-SYNCASYNCNET
+lint: $(addprefix $(BUILD_DIR)/lint/,$(addsuffix .ok,$(BUILDS)))
+
+$(BUILD_DIR)/lint/%.ok: FORCE
+	@mkdir -p $(dir $@)
+	verilator $(VERILATOR_LINT_FLAGS) $(DEFINES_$*) -f $(RTL_F) --top-module kz_router
+	slang --quiet --top kz_router $(subst +define+,-D,$(DEFINES_$*)) -f $(RTL_F)
+	@touch $@
+
+# Synthesis lint
+elab: $(addprefix $(BUILD_DIR)/elab/,$(addsuffix .ok,$(BUILDS)))
+
+$(BUILD_DIR)/elab/%.ok: FORCE
+	@mkdir -p $(dir $@)
+	$(call elab_lint,kz_router,$(RTL_F),$(DEFINES_$*),$(BUILD_DIR)/elab/$*.log) || (cat $(BUILD_DIR)/elab/$*.log; exit 1)
+	@touch $@
+
+# Tests
+include dv/unit/unit.mk
+include dv/tb/tb.mk
+
+test: test-unit test-net
+	$(KZ_ROOT)/dv/bin/summarize $(BUILD_DIR)/results $(KZ_ROOT)/dv/known_failures.txt
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+FORCE:

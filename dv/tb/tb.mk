@@ -1,0 +1,4 @@
+# Network testbench runs
+
+.PHONY: test-net
+test-net:

@@ -1,0 +1,298 @@
+// Kolwezi-RTR router top level
+//
+// Seven input ports feed one shared lookup pipeline and a separable allocator,
+// which drives the crossbar into seven output ports. Port 0 faces the local
+// AXI4-Stream interface, ports 1 to 6 face the link layer in X+, X-, Y+, Y-, Z+,
+// Z- order. Registers and the reconfiguration controller own the tables.
+module kz_router
+  import kz_pkg::*;
+#(
+  parameter kz_cfg_t Cfg = KzDefaultCfg,
+  parameter type flit_t = kz_flit_t,
+  parameter type credit_t = kz_credit_t,
+  parameter type axis_in_req_t = kz_axis_in_req_t,
+  parameter type axis_out_req_t = kz_axis_out_req_t,
+  parameter type axis_rsp_t = kz_axis_rsp_t,
+  parameter type apb_req_t = kz_apb_req_t,
+  parameter type apb_rsp_t = kz_apb_rsp_t
+) (
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+  input  flit_t         [NumNetPorts-1:0] net_flit_i,
+  output credit_t       [NumNetPorts-1:0] net_credit_o,
+  output flit_t         [NumNetPorts-1:0] net_flit_o,
+  input  credit_t       [NumNetPorts-1:0] net_credit_i,
+  input  logic          [NumNetPorts-1:0] net_link_up_i,
+  output logic          [NumNetPorts-1:0] net_ready_o,
+  input  axis_in_req_t                    ingress_req_i,
+  output axis_rsp_t                       ingress_rsp_o,
+  output axis_out_req_t                   egress_req_o,
+  input  axis_rsp_t                       egress_rsp_i,
+  input  apb_req_t                        apb_req_i,
+  output apb_rsp_t                        apb_rsp_o,
+  output logic                            irq_o
+);
+
+  localparam int unsigned EntryWidth = entry_width(Cfg);
+  localparam int unsigned WordWidth = 2 * EntryWidth;
+  localparam int unsigned WordAddrWidth = TableIndexWidth - 1;
+  localparam int unsigned NumDeadReads = NumBanks + 1;
+
+  // Configuration and status
+  kz_node_cfg_t node_cfg;
+  kz_cfg_req_t cfg_req;
+  kz_cfg_rsp_t cfg_rsp;
+  kz_bank_t [NumBanks-1:0] bank;
+  logic region;
+  epoch_t current_epoch;
+  kz_port_events_t [NumPorts-1:0] port_events;
+  kz_local_events_t local_events;
+
+  // Link state per port, port 0 live while enabled
+  logic [NumPorts-1:0] rx_live;
+  logic [NumPorts-1:0] tx_live;
+
+  // Port-side bundles, index 0 is the local port
+  flit_t [NumPorts-1:0] in_flit;
+  credit_t [NumPorts-1:0] in_credit;
+  flit_t [NumPorts-1:0] out_flit;
+  credit_t [NumPorts-1:0] out_credit;
+
+  // Lookup pipeline
+  kz_lookup_req_t [NumPorts-1:0] lookup_req;
+  logic [NumPorts-1:0] lookup_gnt;
+  kz_lookup_rsp_t [NumPorts-1:0] lookup_rsp;
+
+  // Table banks and dead-node bitmap
+  logic [NumBanks-1:0] lookup_ram_en;
+  logic [NumBanks-1:0][WordAddrWidth-1:0] lookup_ram_addr;
+  logic [NumBanks-1:0] cfg_ram_en;
+  logic [NumBanks-1:0] cfg_ram_we;
+  logic [NumBanks-1:0][WordAddrWidth-1:0] cfg_ram_addr;
+  logic [NumBanks-1:0][WordWidth-1:0] cfg_ram_wdata;
+  logic [NumBanks-1:0][WordWidth-1:0] ram_rdata;
+  logic bitmap_we;
+  logic [BitmapIndexWidth-1:0] bitmap_word;
+  logic [BitmapWordWidth-1:0] bitmap_wdata;
+  logic [BitmapWordWidth-1:0] bitmap_rdata;
+  node_t [NumDeadReads-1:0] dead_addr;
+  logic [NumDeadReads-1:0] dead;
+
+  // Allocation and switching
+  kz_vc_front_t [NumPorts-1:0][NumLanes-1:0] front;
+  logic [NumPorts-1:0][NumLanes-1:0] grant;
+  logic [NumPorts-1:0][NumLanes-1:0] recover;
+  kz_xbar_sel_t [NumPorts-1:0] xbar_sel;
+  flit_t [NumPorts-1:0] xbar_in;
+  flit_t [NumPorts-1:0] xbar_out;
+  kz_credit_state_t [NumPorts-1:0] credit_state;
+  logic [NumPorts-1:0][NumLanes-1:0] credit_take;
+
+  // Registers
+  kz_regs #(
+    .Cfg      (Cfg),
+    .apb_req_t(apb_req_t),
+    .apb_rsp_t(apb_rsp_t)
+  ) u_regs (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .apb_req_i     (apb_req_i),
+    .apb_rsp_o     (apb_rsp_o),
+    .node_cfg_o    (node_cfg),
+    .cfg_req_o     (cfg_req),
+    .cfg_rsp_i     (cfg_rsp),
+    .bank_i        (bank),
+    .link_up_i     (net_link_up_i),
+    .link_live_i   (tx_live[NumPorts-1:1]),
+    .port_events_i (port_events),
+    .local_events_i(local_events),
+    .irq_o         (irq_o)
+  );
+
+  // Reconfiguration controller
+  kz_reconfig_ctrl #(
+    .Cfg(Cfg)
+  ) u_reconfig (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .cfg_req_i      (cfg_req),
+    .cfg_rsp_o      (cfg_rsp),
+    .bank_o         (bank),
+    .region_o       (region),
+    .current_epoch_o(current_epoch),
+    .ram_en_o       (cfg_ram_en),
+    .ram_we_o       (cfg_ram_we),
+    .ram_addr_o     (cfg_ram_addr),
+    .ram_wdata_o    (cfg_ram_wdata),
+    .ram_rdata_i    (ram_rdata),
+    .bitmap_we_o    (bitmap_we),
+    .bitmap_word_o  (bitmap_word),
+    .bitmap_wdata_o (bitmap_wdata),
+    .bitmap_rdata_i (bitmap_rdata)
+  );
+
+  // Table banks and bitmap
+  kz_route_table #(
+    .Cfg         (Cfg),
+    .NumDeadReads(NumDeadReads)
+  ) u_table (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .lookup_en_i     (lookup_ram_en),
+    .lookup_addr_i   (lookup_ram_addr),
+    .cfg_en_i        (cfg_ram_en),
+    .cfg_we_i        (cfg_ram_we),
+    .cfg_addr_i      (cfg_ram_addr),
+    .cfg_wdata_i     (cfg_ram_wdata),
+    .rdata_o         (ram_rdata),
+    .bitmap_we_i     (bitmap_we),
+    .bitmap_word_i   (bitmap_word),
+    .bitmap_wdata_i  (bitmap_wdata),
+    .bitmap_rdata_o  (bitmap_rdata),
+    .dead_addr_i     (dead_addr),
+    .dead_o          (dead)
+  );
+
+  // Shared lookup pipeline
+  kz_route_lookup #(
+    .Cfg(Cfg)
+  ) u_lookup (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .node_cfg_i   (node_cfg),
+    .bank_i       (bank),
+    .bank_busy_i  (cfg_ram_en),
+    .link_live_i  (tx_live[NumPorts-1:1]),
+    .req_i        (lookup_req),
+    .gnt_o        (lookup_gnt),
+    .rsp_o        (lookup_rsp),
+    .ram_en_o     (lookup_ram_en),
+    .ram_addr_o   (lookup_ram_addr),
+    .ram_rdata_i  (ram_rdata),
+    .dead_addr_o  (dead_addr[NumBanks-1:0]),
+    .dead_i       (dead[NumBanks-1:0])
+  );
+
+  // Link state
+  assign rx_live[PortLocal] = node_cfg.enable;
+  assign tx_live[PortLocal] = node_cfg.enable;
+
+  for (genvar p = 1; p < NumPorts; p++) begin : g_link
+    kz_link_monitor #(
+      .Cfg(Cfg)
+    ) u_link (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (node_cfg.enable),
+      .link_up_i(net_link_up_i[p-1]),
+      .rx_live_o(rx_live[p]),
+      .tx_live_o(tx_live[p])
+    );
+
+    assign in_flit[p] = net_flit_i[p-1];
+    assign out_credit[p] = net_credit_i[p-1];
+    assign net_flit_o[p-1] = out_flit[p];
+    assign net_credit_o[p-1] = in_credit[p];
+    assign net_ready_o[p-1] = node_cfg.enable;
+  end
+
+  // Input ports
+  for (genvar p = 0; p < NumPorts; p++) begin : g_in
+    kz_input_port #(
+      .Cfg      (Cfg),
+      .flit_t   (flit_t),
+      .credit_t (credit_t),
+      .PortIndex(p)
+    ) u_in (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flit_i      (in_flit[p]),
+      .credit_o    (in_credit[p]),
+      .rx_live_i   (rx_live[p]),
+      .tx_live_i   (tx_live[p]),
+      .node_cfg_i  (node_cfg),
+      .region_i    (region),
+      .lookup_req_o(lookup_req[p]),
+      .lookup_gnt_i(lookup_gnt[p]),
+      .lookup_rsp_i(lookup_rsp[p]),
+      .front_o     (front[p]),
+      .grant_i     (grant[p]),
+      .recover_i   (recover[p]),
+      .xbar_flit_o (xbar_in[p]),
+      .events_o    (port_events[p])
+    );
+  end
+
+  // VC and switch allocation, deadlock detection
+  kz_allocator #(
+    .Cfg(Cfg)
+  ) u_alloc (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .threshold_i  (node_cfg.threshold),
+    .front_i      (front),
+    .grant_o      (grant),
+    .recover_o    (recover),
+    .out_live_i   (tx_live),
+    .credit_i     (credit_state),
+    .credit_take_o(credit_take),
+    .xbar_sel_o   (xbar_sel)
+  );
+
+  // Crossbar with header rewrite
+  kz_crossbar #(
+    .Cfg   (Cfg),
+    .flit_t(flit_t)
+  ) u_xbar (
+    .flit_i(xbar_in),
+    .sel_i (xbar_sel),
+    .flit_o(xbar_out)
+  );
+
+  // Output ports
+  for (genvar p = 0; p < NumPorts; p++) begin : g_out
+    kz_output_port #(
+      .Cfg      (Cfg),
+      .flit_t   (flit_t),
+      .credit_t (credit_t),
+      .PortIndex(p)
+    ) u_out (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flit_i        (xbar_out[p]),
+      .flit_o        (out_flit[p]),
+      .credit_i      (out_credit[p]),
+      .rx_live_i     (rx_live[p]),
+      .tx_live_i     (tx_live[p]),
+      .credit_take_i (credit_take[p]),
+      .credit_state_o(credit_state[p])
+    );
+  end
+
+  // Local interface
+  kz_local_if #(
+    .Cfg           (Cfg),
+    .flit_t        (flit_t),
+    .credit_t      (credit_t),
+    .axis_in_req_t (axis_in_req_t),
+    .axis_out_req_t(axis_out_req_t),
+    .axis_rsp_t    (axis_rsp_t)
+  ) u_local (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .node_cfg_i     (node_cfg),
+    .current_epoch_i(current_epoch),
+    .ingress_req_i  (ingress_req_i),
+    .ingress_rsp_o  (ingress_rsp_o),
+    .egress_req_o   (egress_req_o),
+    .egress_rsp_i   (egress_rsp_i),
+    .inject_flit_o  (in_flit[PortLocal]),
+    .inject_credit_i(in_credit[PortLocal]),
+    .eject_flit_i   (out_flit[PortLocal]),
+    .eject_credit_o (out_credit[PortLocal]),
+    .dead_addr_o    (dead_addr[NumBanks]),
+    .dead_i         (dead[NumBanks]),
+    .events_o       (local_events)
+  );
+
+endmodule
