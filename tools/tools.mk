@@ -12,3 +12,7 @@ sim_run = $(POPPY) sim -f $(1) --top $(2) --seed $(3) --timescale 1ns/1ps $(4) >
 elab_lint = $(GATESYN) lint --top $(1) --rules chip --no-latches -f $(2) $(3) > $(4) 2>&1
 
 SIM_NAME := poppy
+
+# Network testbench runs and synthesis
+include $(KZ_ROOT)/tools/sim.mk
+include $(KZ_ROOT)/tools/synth.mk

@@ -1,0 +1,1 @@
+# Network testbench simulator commands
