@@ -12,3 +12,9 @@ $(BUILD_DIR)/results/unit_%.result: FORCE
 	     && grep -q "TEST PASSED" sim.log; then \
 	    echo "PASS unit_$*" > $@; else echo "FAIL unit_$*" > $@; fi
 	@cat $@
+
+# Elaboration only, used to tell a mutant that does not build from one that is caught
+$(BUILD_DIR)/compile/unit_%.ok: FORCE
+	@mkdir -p $(BUILD_DIR)/compile
+	@cd $(BUILD_DIR)/compile && $(call sim_compile,$(KZ_ROOT)/dv/unit/$*/tb.f,tb_$*,$(BUILD_DIR)/compile/unit_$*.log)
+	@touch $@

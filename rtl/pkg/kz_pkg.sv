@@ -316,6 +316,7 @@ package kz_pkg;
 
   typedef struct packed {
     logic bad_inject;
+    logic dead_dest;
     logic poison_drop;
   } kz_local_events_t;
 
