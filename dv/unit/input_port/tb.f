@@ -1,0 +1,7 @@
+${KZ_ROOT}/rtl/pkg/kz_pkg.sv
+${KZ_ROOT}/rtl/common/kz_fifo.sv
+${KZ_ROOT}/rtl/input/kz_route_minimal.sv
+${KZ_ROOT}/rtl/input/kz_input_lane.sv
+${KZ_ROOT}/rtl/input/kz_input_port.sv
+${KZ_ROOT}/dv/unit/input_port/tb_input_port_env.sv
+${KZ_ROOT}/dv/unit/input_port/tb_input_port.sv

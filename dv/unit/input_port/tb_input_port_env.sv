@@ -1,0 +1,1399 @@
+// One input port with a model of its link partner, allocator and lookup
+//
+// The environment plays the upstream output port (credits, flits), the allocator
+// (grants from front_o, recovery) and the lookup pipeline (grants and responses),
+// and checks the port against a model of its specified behaviour. The model keeps
+// the flits the port must hold per lane and the route each packet must show.
+module tb_input_port_env
+  import kz_pkg::*;
+#(
+  parameter int unsigned PortIndex = 1
+) (
+  input  logic        clk_i,
+  output logic        done_o,
+  output int unsigned errors_o
+);
+
+  localparam kz_cfg_t Cfg = KzDefaultCfg;
+  localparam int unsigned LivenessCycles = 400;
+  localparam int unsigned LookupWaitCycles = 40;
+  localparam int unsigned DrainCycles = 3000;
+  localparam int unsigned MaxReports = 30;
+  localparam bit LocalPort = PortIndex == PortLocal;
+
+  typedef enum int unsigned {
+    EventDeadDest,
+    EventLinkError,
+    EventRecoverBlocked,
+    EventRecoverHops,
+    EventEject,
+    NumEvents
+  } event_e;
+
+  typedef enum int unsigned {
+    RouteSelf,
+    RouteMinimal,
+    RouteDetour,
+    RouteEscape,
+    RouteHops,
+    RouteBlocked
+  } route_kind_e;
+
+  typedef enum int unsigned {
+    CauseNone,
+    CauseHops,
+    CauseBlocked
+  } cause_e;
+
+  // A flit the port holds
+  typedef struct {
+    int unsigned          packet;
+    bit                   head;
+    bit                   tail;
+    bit                   poison;
+    logic [DataWidth-1:0] data;
+  } held_t;
+
+  // A flit the link partner will send
+  typedef struct {
+    bit                   head;
+    bit                   tail;
+    bit                   poison;
+    logic [DataWidth-1:0] data;
+    bit                   without_credit;
+    int unsigned          gap;
+  } send_t;
+
+  typedef struct {
+    lane_e       lane;
+    node_t       dest;
+    hops_t       hops;
+    bit          phase;
+    epoch_t      epoch;
+    route_kind_e kind;
+    bit          lookup;
+    bit          stored;
+    bit          seen_routed;
+    kz_route_t   route;
+    bit          discard;
+    bit          complete;
+    longint      arrival;
+    longint      tail_arrival;
+    longint      routed_cycle;
+    longint      first_out;
+    longint      last_out;
+    int unsigned unrouted_cycles;
+  } packet_t;
+
+  // Response owed for last cycle's lookup grant
+  typedef struct {
+    bit          valid;
+    int unsigned packet;
+    lane_e       lane;
+    kz_route_t   route;
+    cause_e      cause;
+  } answer_t;
+
+  // Port under test
+  logic                           rst_n;
+  kz_flit_t                       flit;
+  kz_credit_t                     credit;
+  logic                           rx_live;
+  logic                           tx_live;
+  kz_node_cfg_t                   node_cfg;
+  logic                           region;
+  kz_lookup_req_t                 lookup_req;
+  logic                           lookup_gnt;
+  kz_lookup_rsp_t                 lookup_rsp;
+  kz_vc_front_t    [NumLanes-1:0] front;
+  logic            [NumLanes-1:0] grant;
+  logic            [NumLanes-1:0] recover;
+  kz_flit_t                       xbar;
+  kz_port_events_t                events;
+
+  kz_input_port #(
+    .Cfg      (Cfg),
+    .PortIndex(PortIndex)
+  ) u_dut (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_n),
+    .flit_i      (flit),
+    .credit_o    (credit),
+    .rx_live_i   (rx_live),
+    .tx_live_i   (tx_live),
+    .node_cfg_i  (node_cfg),
+    .region_i    (region),
+    .lookup_req_o(lookup_req),
+    .lookup_gnt_i(lookup_gnt),
+    .lookup_rsp_i(lookup_rsp),
+    .front_o     (front),
+    .grant_i     (grant),
+    .recover_i   (recover),
+    .xbar_flit_o (xbar),
+    .events_o    (events)
+  );
+
+  // Model state
+  held_t       waiting         [ NumLanes]    [$];
+  send_t       send_queue      [ NumLanes]    [$];
+  packet_t     packets         [int unsigned];
+  int unsigned lookup_order    [        $];
+  bit          open_valid      [ NumLanes];
+  int unsigned open_packet     [ NumLanes];
+  bit          pending_valid;
+  int unsigned pending_lane;
+  held_t       pending_flit;
+  answer_t     answer;
+  bit          recovery_valid;
+  int unsigned recovery_packet;
+  int unsigned next_packet;
+  int unsigned credits_up      [ NumLanes];
+  int unsigned expected_events [NumEvents];
+  int unsigned seen_events     [NumEvents];
+  longint      out_log         [        $];
+  kz_route_t   forced_routes   [        $];
+  longint      cycle;
+  int unsigned idle_cycles;
+  int unsigned lookup_idle;
+  int unsigned errors;
+  int unsigned marker_z;
+
+  // Policies of the partners, in percent per cycle
+  int unsigned grant_percent;
+  int unsigned lookup_percent;
+  int unsigned recover_percent;
+  int unsigned send_percent;
+  int unsigned discard_percent;
+  int unsigned eject_percent;
+  bit          grants_on       [ NumLanes];
+
+  // Random numbers, the same sequence in every simulator
+  int unsigned rng;
+
+  function automatic int unsigned random_word();
+    rng ^= rng << 13;
+    rng ^= rng >> 17;
+    rng ^= rng << 5;
+    return rng;
+  endfunction
+
+  function automatic int unsigned random_below(input int unsigned limit);
+    return (limit == 0) ? 0 : random_word() % limit;
+  endfunction
+
+  function automatic bit chance(input int unsigned percent);
+    return random_below(100) < percent;
+  endfunction
+
+  function automatic logic [DataWidth-1:0] random_data();
+    logic [DataWidth-1:0] data;
+    for (int unsigned i = 0; i < DataWidth / 32; i++) begin
+      data[i*32+:32] = random_word();
+    end
+    return data;
+  endfunction
+
+  function automatic int unsigned lane_depth(input int unsigned lane);
+    case (lane)
+      0: return Cfg.AdaptiveDepth;
+      1: return Cfg.EscapeDepth;
+      default: return Cfg.ControlDepth;
+    endcase
+  endfunction
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= MaxReports) begin
+      $error("port %0d, cycle %0d: %s", PortIndex, cycle, message);
+    end
+  endfunction
+
+  // Reference minimal route, walking the ring both ways
+  function automatic int unsigned ring_walk(input int unsigned from, input int unsigned to,
+                                            input int unsigned radix, input bit plus);
+    int unsigned position = from;
+    int unsigned steps = 0;
+    while (position != to) begin
+      position = plus ? (position + 1) % radix : (position + radix - 1) % radix;
+      steps++;
+    end
+    return steps;
+  endfunction
+
+  function automatic logic [1:0] ring_dirs(input int unsigned from, input int unsigned to,
+                                           input int unsigned radix);
+    int unsigned plus_steps;
+    int unsigned minus_steps;
+    if (radix <= 1 || from == to) begin
+      return 2'b00;
+    end
+    plus_steps  = ring_walk(from, to, radix, 1'b1);
+    minus_steps = ring_walk(from, to, radix, 1'b0);
+    return {minus_steps <= plus_steps, plus_steps <= minus_steps};
+  endfunction
+
+  function automatic net_mask_t minimal_ports(input node_t from, input node_t to);
+    return {
+      ring_dirs(32'(from.z), 32'(to.z), 32'(node_cfg.radix_z)),
+      ring_dirs(32'(from.y), 32'(to.y), 32'(node_cfg.radix_y)),
+      ring_dirs(32'(from.x), 32'(to.x), 32'(node_cfg.radix_x))
+    };
+  endfunction
+
+  function automatic node_t random_node(input int unsigned self_percent);
+    node_t node;
+    if (chance(self_percent)) begin
+      return node_cfg.self;
+    end
+    node.x = 4'(random_below(32'(node_cfg.radix_x)));
+    node.y = 4'(random_below(32'(node_cfg.radix_y)));
+    node.z = 4'(random_below(32'(node_cfg.radix_z)));
+    return node;
+  endfunction
+
+  // Fields of a computed route that the specification fixes
+  function automatic bit computed_match(input kz_route_t seen, input kz_route_t expected);
+    return seen.ports == expected.ports && seen.lane == expected.lane &&
+           seen.to_local == expected.to_local && !seen.discard && !seen.eject;
+  endfunction
+
+  // Link partner queue
+  task automatic queue_flit(input lane_e lane, input bit head, input bit tail,
+                            input logic [DataWidth-1:0] data, input bit without_credit,
+                            input int unsigned gap);
+    send_t item;
+    item.head = head;
+    item.tail = tail;
+    item.poison = chance(5);
+    item.data = data;
+    item.without_credit = without_credit;
+    item.gap = gap;
+    send_queue[lane].push_back(item);
+  endtask
+
+  function automatic logic [DataWidth-1:0] head_data(input node_t dest, input hops_t hops,
+                                                     input bit phase, input epoch_t epoch);
+    logic       [DataWidth-1:0] data;
+    kz_header_t                 header;
+    data = random_data();
+    header = kz_header_t'(data[HeaderWidth-1:0]);
+    header.dest = dest;
+    header.hops = hops;
+    header.phase = phase;
+    header.epoch = epoch;
+    data[HeaderWidth-1:0] = header;
+    return data;
+  endfunction
+
+  task automatic queue_packet(input lane_e lane, input int unsigned length, input node_t dest,
+                              input hops_t hops, input bit phase, input epoch_t epoch,
+                              input int unsigned gap);
+    for (int unsigned n = 0; n < length; n++) begin
+      queue_flit(lane, n == 0, n == length - 1, (n == 0) ? head_data(dest, hops, phase, epoch
+                 ) : random_data(), 1'b0, (n == 0) ? gap : 0);
+    end
+  endtask
+
+  // Expected route compute for a new head
+  task automatic classify(input int unsigned id);
+    packet_t p;
+    p = packets[id];
+    p.route = '0;
+    p.lookup = 1'b1;
+    if (p.dest == node_cfg.self) begin
+      p.kind = RouteSelf;
+      p.lookup = 1'b0;
+      p.route.ports = 7'b000_0001;
+      p.route.lane = p.lane;
+      p.route.to_local = 1'b1;
+    end else if (p.lane != LaneAdaptive) begin
+      p.kind = RouteEscape;
+    end else if (node_cfg.hop_budget != 0 && p.hops >= node_cfg.hop_budget) begin
+      p.kind = RouteHops;
+    end else if (Cfg.DetourTable && region) begin
+      p.kind = RouteDetour;
+    end else begin
+      p.kind = RouteMinimal;
+      p.lookup = 1'b0;
+      p.route.ports = {minimal_ports(node_cfg.self, p.dest), 1'b0};
+      p.route.lane = LaneAdaptive;
+    end
+    packets[id] = p;
+    if (p.lookup) begin
+      lookup_order.push_back(id);
+    end
+  endtask
+
+  // A flit reaching the port in this cycle
+  task automatic receive(input lane_e lane, input send_t item, input int unsigned occupancy);
+    held_t       held;
+    packet_t     p;
+    kz_header_t  header;
+    int unsigned id;
+    if (!rx_live) begin
+      return;
+    end
+    if (occupancy >= lane_depth(32'(lane))) begin
+      expected_events[EventLinkError]++;
+      return;
+    end
+    if (item.head == open_valid[lane]) begin
+      expected_events[EventLinkError]++;
+      return;
+    end
+    if (item.head) begin
+      id = next_packet++;
+      p.lane = lane;
+      header = kz_header_t'(item.data[HeaderWidth-1:0]);
+      p.dest = header.dest;
+      p.hops = header.hops;
+      p.phase = header.phase;
+      p.epoch = header.epoch;
+      p.kind = RouteMinimal;
+      p.lookup = 1'b0;
+      p.stored = 1'b0;
+      p.seen_routed = 1'b0;
+      p.route = '0;
+      p.discard = 1'b0;
+      p.complete = 1'b0;
+      p.unrouted_cycles = 0;
+      p.arrival = cycle;
+      p.tail_arrival = -1;
+      p.routed_cycle = -1;
+      p.first_out = -1;
+      p.last_out = -1;
+      packets[id] = p;
+      classify(id);
+      open_packet[lane] = id;
+    end else begin
+      id = open_packet[lane];
+    end
+    open_valid[lane] = !item.tail;
+    if (item.tail) begin
+      packets[id].complete = 1'b1;
+      packets[id].tail_arrival = cycle;
+    end
+    held.packet = id;
+    held.head   = item.head;
+    held.tail   = item.tail;
+    held.poison = item.poison;
+    held.data   = item.data;
+    waiting[lane].push_back(held);
+  endtask
+
+  // Front of each lane against the model
+  task automatic check_front(input kz_vc_front_t seen[NumLanes]);
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      bit          expect_valid;
+      held_t       f;
+      packet_t     p;
+      int unsigned id;
+      expect_valid = 1'b0;
+      if (waiting[l].size() != 0) begin
+        f = waiting[l][0];
+        id = f.packet;
+        p = packets[id];
+        expect_valid = !p.discard && (!LocalPort || !f.head || p.complete);
+      end
+      if (seen[l].valid !== expect_valid) begin
+        fail($sformatf("lane %0d front valid %b, expected %b", l, seen[l].valid, expect_valid));
+        continue;
+      end
+      if (!expect_valid) begin
+        continue;
+      end
+      if (seen[l].head !== f.head || seen[l].tail !== f.tail) begin
+        fail($sformatf(
+             "lane %0d front head/tail %b%b, expected %b%b",
+             l,
+             seen[l].head,
+             seen[l].tail,
+             f.head,
+             f.tail
+             ));
+      end
+      if (!f.head || seen[l].routed) begin
+        if (!seen[l].routed) begin
+          fail($sformatf("lane %0d body flit shown unrouted", l));
+        end else if (p.lookup) begin
+          if (!p.stored) begin
+            fail($sformatf("lane %0d packet %0d routed before its lookup answer", l, id));
+          end else if (seen[l].route !== p.route) begin
+            fail($sformatf(
+                 "lane %0d packet %0d route %p, expected %p", l, id, seen[l].route, p.route));
+          end
+        end else if (!computed_match(seen[l].route, p.route)) begin
+          fail($sformatf(
+               "lane %0d packet %0d route %p, expected ports %b lane %0d local %b",
+               l,
+               id,
+               seen[l].route,
+               p.route.ports,
+               p.route.lane,
+               p.route.to_local
+               ));
+        end
+        if (f.head && !p.lookup) begin
+          // Heads are routed in arrival order, so no older lookup may still wait
+          foreach (lookup_order[n]) begin
+            if (packets[lookup_order[n]].arrival < p.arrival) begin
+              fail($sformatf("packet %0d routed ahead of older packet %0d", id, lookup_order[n]));
+            end
+          end
+        end
+        if (f.head && !packets[id].seen_routed) begin
+          packets[id].seen_routed  = 1'b1;
+          packets[id].routed_cycle = cycle;
+        end
+      end else begin
+        if (p.lookup && p.stored) begin
+          fail($sformatf("lane %0d packet %0d lookup answer not shown", l, id));
+        end
+        if (!p.lookup && p.seen_routed) begin
+          fail($sformatf("lane %0d packet %0d lost its route", l, id));
+        end
+        packets[id].unrouted_cycles++;
+        if (packets[id].unrouted_cycles == LivenessCycles) begin
+          fail($sformatf("lane %0d packet %0d never routed", l, id));
+        end
+      end
+    end
+  endtask
+
+  // Crossbar flit for last cycle's grant, returns the lane that popped or -1
+  function automatic int check_xbar();
+    int popped;
+    popped = -1;
+    if (pending_valid) begin
+      popped = int'(pending_lane);
+      if (xbar.valid !== 1'b1 || xbar.lane !== lane_e'(pending_lane) ||
+          xbar.head !== pending_flit.head || xbar.tail !== pending_flit.tail ||
+          xbar.poison !== pending_flit.poison || xbar.data !== pending_flit.data) begin
+        fail($sformatf(
+             "crossbar flit %p, expected lane %0d packet %0d",
+             xbar,
+             pending_lane,
+             pending_flit.packet
+             ));
+      end
+      if (pending_flit.head) begin
+        packets[pending_flit.packet].first_out = cycle;
+      end
+      if (pending_flit.tail) begin
+        packets[pending_flit.packet].last_out = cycle;
+      end
+      out_log.push_back(cycle);
+      pending_valid = 1'b0;
+    end else if (xbar.valid !== 1'b0) begin
+      fail($sformatf("crossbar flit %p without a grant", xbar));
+    end
+    return popped;
+  endfunction
+
+  // Dead-destination packets leave one flit per cycle when the FIFO is not popping
+  task automatic drop_discarded(input int popped);
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      if (int'(l) != popped && waiting[l].size() != 0 && packets[waiting[l][0].packet].discard)
+      begin
+        void'(waiting[l].pop_front());
+      end
+    end
+  endtask
+
+  task automatic check_credits(input int unsigned occupancy[NumLanes]);
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      if (credit.credit[l] === 1'b1) begin
+        if (!tx_live) begin
+          fail($sformatf("lane %0d credit while the link is down", l));
+        end else begin
+          credits_up[l]++;
+        end
+      end else if (credit.credit[l] !== 1'b0) begin
+        fail($sformatf("lane %0d credit unknown", l));
+      end
+      if (credits_up[l] + occupancy[l] > lane_depth(l)) begin
+        fail($sformatf("lane %0d: %0d credits with %0d flits held", l, credits_up[l], occupancy[l]
+             ));
+      end
+    end
+  endtask
+
+  task automatic count_events();
+    seen_events[EventDeadDest] += 32'(events.dead_dest);
+    seen_events[EventLinkError] += 32'(events.link_error);
+    seen_events[EventRecoverBlocked] += 32'(events.recover_blocked);
+    seen_events[EventRecoverHops] += 32'(events.recover_hops);
+    seen_events[EventEject] += 32'(events.eject);
+  endtask
+
+  // Lookup pipeline partner
+  function automatic kz_route_t lookup_route(input route_kind_e kind, input lane_e lane);
+    kz_route_t route;
+    route = '0;
+    if (forced_routes.size() != 0) begin
+      return forced_routes.pop_front();
+    end
+    if (kind == RouteDetour) begin
+      route.ports = {6'(random_word()), 1'b0};
+      route.lane = LaneAdaptive;
+      route.discard = chance(discard_percent);
+      return route;
+    end
+    if (chance(eject_percent)) begin
+      route.ports = 7'b000_0001;
+      route.eject = 1'b1;
+      route.to_local = 1'b1;
+    end else begin
+      route.ports = {6'(random_word() | (1 << random_below(6))), 1'b0};
+      route.down = route.ports & 7'(random_word());
+      route.discard = chance(discard_percent);
+    end
+    route.lane  = (kind == RouteEscape) ? lane : LaneEscape;
+    route.stamp = 1'b1;
+    route.bank  = 1'(random_word());
+    route.epoch = epoch_t'(random_word());
+    return route;
+  endfunction
+
+  task automatic serve_lookup(output logic gnt);
+    int unsigned  id;
+    bit           known;
+    cause_e       cause;
+    lookup_kind_e expected_kind;
+    packet_t      p;
+    gnt = 1'b0;
+    if (lookup_req.valid !== 1'b1) begin
+      if (recovery_valid ||
+          (lookup_order.size() != 0 && packets[lookup_order[0]].arrival < cycle)) begin
+        lookup_idle++;
+        if (lookup_idle == LookupWaitCycles) begin
+          fail("a lookup is owed but none is requested");
+        end
+      end else begin
+        lookup_idle = 0;
+      end
+      return;
+    end
+    lookup_idle = 0;
+    known = 1'b0;
+    cause = CauseNone;
+    if (recovery_valid && lookup_req.kind == LookupRecover && lookup_req.lane == LaneAdaptive &&
+        lookup_req.dest == packets[recovery_packet].dest) begin
+      id = recovery_packet;
+      known = 1'b1;
+      cause = CauseBlocked;
+    end else if (lookup_order.size() != 0) begin
+      id = lookup_order[0];
+      p = packets[id];
+      known = 1'b1;
+      case (p.kind)
+        RouteDetour: expected_kind = LookupDetour;
+        RouteHops: expected_kind = LookupRecover;
+        default: expected_kind = LookupEscape;
+      endcase
+      cause = (p.kind == RouteHops) ? CauseHops : CauseNone;
+      if (p.arrival >= cycle || lookup_req.kind != expected_kind || lookup_req.lane != p.lane ||
+          lookup_req.dest != p.dest || (expected_kind == LookupEscape &&
+          (lookup_req.phase != p.phase || lookup_req.epoch != p.epoch))) begin
+        fail($sformatf(
+             "lookup request %p, expected packet %0d kind %s lane %0d dest %h",
+             lookup_req,
+             id,
+             expected_kind.name(),
+             p.lane,
+             p.dest
+             ));
+        known = 1'b0;
+      end
+    end else begin
+      fail($sformatf("lookup request %p with no head waiting", lookup_req));
+    end
+    if (!known || !chance(lookup_percent)) begin
+      return;
+    end
+    gnt = 1'b1;
+    answer.valid = 1'b1;
+    answer.packet = id;
+    answer.lane = lookup_req.lane;
+    answer.cause = cause;
+    answer.route = lookup_route(packets[id].kind, lookup_req.lane);
+    if (cause == CauseBlocked) begin
+      recovery_valid = 1'b0;
+    end else begin
+      void'(lookup_order.pop_front());
+    end
+  endtask
+
+  // Answer for last cycle's grant, stored by the port in this cycle
+  task automatic apply_answer();
+    packets[answer.packet].route  = answer.route;
+    packets[answer.packet].stored = 1'b1;
+    packets[answer.packet].lookup = 1'b1;
+    if (answer.route.discard) begin
+      packets[answer.packet].discard = 1'b1;
+      expected_events[EventDeadDest]++;
+    end
+    if (answer.route.eject) begin
+      expected_events[EventEject]++;
+    end
+    if (answer.cause == CauseHops) begin
+      expected_events[EventRecoverHops]++;
+    end
+    if (answer.cause == CauseBlocked) begin
+      expected_events[EventRecoverBlocked]++;
+    end
+  endtask
+
+  // Allocator partner
+  task automatic allocate(input kz_vc_front_t seen[NumLanes], output logic [NumLanes-1:0] grants,
+                          output logic [NumLanes-1:0] recovers);
+    int unsigned eligible[$];
+    int unsigned lane;
+    int unsigned id;
+    grants   = '0;
+    recovers = '0;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      if (grants_on[l] && seen[l].valid === 1'b1 && (!seen[l].head || seen[l].routed) &&
+          waiting[l].size() != 0) begin
+        eligible.push_back(l);
+      end
+    end
+    if (eligible.size() != 0 && chance(grant_percent)) begin
+      lane = eligible[random_below(eligible.size())];
+      grants[lane] = 1'b1;
+      pending_valid = 1'b1;
+      pending_lane = lane;
+      pending_flit = waiting[lane].pop_front();
+    end
+    if (!grants[LaneAdaptive] && !recovery_valid && seen[LaneAdaptive].valid === 1'b1 &&
+        seen[LaneAdaptive].head && seen[LaneAdaptive].routed && !seen[LaneAdaptive].route.to_local &&
+        waiting[LaneAdaptive].size() != 0 && chance(
+            recover_percent
+        )) begin
+      id = waiting[LaneAdaptive][0].packet;
+      if (32'(packets[id].dest.z) != marker_z) begin
+        recovers[LaneAdaptive] = 1'b1;
+        packets[id].kind = RouteBlocked;
+        packets[id].lookup = 1'b1;
+        packets[id].stored = 1'b0;
+        recovery_valid = 1'b1;
+        recovery_packet = id;
+      end
+    end
+  endtask
+
+  // Link partner
+  task automatic send(input int unsigned occupancy[NumLanes], output kz_flit_t drive);
+    int unsigned start;
+    send_t       item;
+    drive = '0;
+    if (chance(send_percent)) begin
+      start = random_below(NumLanes);
+      for (int unsigned n = 0; n < NumLanes; n++) begin
+        int unsigned l;
+        l = (start + n) % NumLanes;
+        if (send_queue[l].size() != 0 && idle_cycles >= send_queue[l][0].gap &&
+            (send_queue[l][0].without_credit || credits_up[l] != 0)) begin
+          item = send_queue[l].pop_front();
+          drive.valid = 1'b1;
+          drive.lane = lane_e'(l);
+          drive.head = item.head;
+          drive.tail = item.tail;
+          drive.poison = item.poison;
+          drive.data = item.data;
+          if (!item.without_credit) begin
+            credits_up[l]--;
+          end
+          receive(lane_e'(l), item, occupancy[l]);
+          idle_cycles = 0;
+          return;
+        end
+      end
+    end
+    idle_cycles++;
+  endtask
+
+  // Each cycle the partners check this cycle's outputs, then drive its inputs
+  task automatic partners();
+    kz_vc_front_t                  seen     [NumLanes];
+    int unsigned                   occupancy[NumLanes];
+    int                            popped;
+    kz_flit_t                      drive;
+    logic           [NumLanes-1:0] grants;
+    logic           [NumLanes-1:0] recovers;
+    logic                          gnt;
+    kz_lookup_rsp_t                response;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      seen[l] = front[l];
+      occupancy[l] = waiting[l].size() + ((pending_valid && pending_lane == l) ? 1 : 0);
+    end
+    count_events();
+    check_credits(occupancy);
+    check_front(seen);
+    popped = check_xbar();
+    drop_discarded(popped);
+
+    response = '0;
+    if (answer.valid) begin
+      response.valid = 1'b1;
+      response.lane  = answer.lane;
+      response.route = answer.route;
+      apply_answer();
+      answer.valid = 1'b0;
+    end
+    serve_lookup(gnt);
+    allocate(seen, grants, recovers);
+    send(occupancy, drive);
+
+    flit = drive;
+    grant = grants;
+    recover = recovers;
+    lookup_gnt = gnt;
+    lookup_rsp = response;
+    #1;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      if (front[l] !== seen[l]) begin
+        fail($sformatf("lane %0d front changed within the cycle", l));
+      end
+    end
+    cycle++;
+  endtask
+
+  always @(posedge clk_i) begin
+    if (rst_n === 1'b1) begin
+      #1;
+      partners();
+    end
+  end
+
+  // Test code runs between the partners' cycles
+  task automatic steps(input int unsigned count);
+    repeat (count) begin
+      @(posedge clk_i);
+      #3;
+    end
+  endtask
+
+  function automatic bit sending();
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      if (send_queue[l].size() != 0) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit busy();
+    if (sending() || pending_valid || answer.valid || recovery_valid ||
+        lookup_order.size() != 0) begin
+      return 1'b1;
+    end
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      if (waiting[l].size() != 0) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic send_all(input int unsigned limit);
+    int unsigned n = 0;
+    while (sending() && n < limit) begin
+      steps(1);
+      n++;
+    end
+    if (sending()) begin
+      fail("link partner could not send");
+    end
+  endtask
+
+  task automatic set_policy(input int unsigned grants_percent, input int unsigned lookups_percent,
+                            input int unsigned sends_percent);
+    grant_percent  = grants_percent;
+    lookup_percent = lookups_percent;
+    send_percent   = sends_percent;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      grants_on[l] = 1'b1;
+    end
+  endtask
+
+  // Everything granted, every credit and event accounted for
+  task automatic drain();
+    int unsigned n = 0;
+    grant_percent = 100;
+    lookup_percent = 100;
+    recover_percent = 0;
+    send_percent = 100;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      grants_on[l] = 1'b1;
+    end
+    while (busy() && n < DrainCycles) begin
+      steps(1);
+      n++;
+    end
+    if (busy()) begin
+      fail("port did not drain");
+    end
+    steps(20);
+    if (tx_live) begin
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        if (credits_up[l] != lane_depth(l)) begin
+          fail($sformatf(
+               "lane %0d holds %0d credits after draining, expected %0d",
+               l,
+               credits_up[l],
+               lane_depth(
+                   l
+               )
+               ));
+        end
+      end
+    end
+    for (int unsigned e = 0; e < NumEvents; e++) begin
+      event_e kind;
+      kind = event_e'(e);
+      if (seen_events[e] != expected_events[e]) begin
+        fail($sformatf(
+             "%s events %0d, expected %0d", kind.name(), seen_events[e], expected_events[e]));
+      end
+    end
+  endtask
+
+  // Link state, as the link monitor moves it
+  task automatic link_down();
+    rx_live = 1'b0;
+    tx_live = 1'b0;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      credits_up[l] = 0;
+    end
+  endtask
+
+  // With the allocator still granting, flits leave across the rise and only the
+  // final count after draining is exact
+  task automatic link_up(input bit keep_grants);
+    int unsigned occupancy [NumLanes];
+    bit          grants_was[NumLanes];
+    int unsigned send_was;
+    send_was = send_percent;
+    send_percent = 0;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      grants_was[l] = grants_on[l];
+      grants_on[l]  = grants_on[l] && keep_grants;
+    end
+    rx_live = 1'b1;
+    steps(4);
+    tx_live = 1'b1;
+    steps(Cfg.AdaptiveDepth + 4);
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      occupancy[l] = waiting[l].size();
+      if (!keep_grants && credits_up[l] != lane_depth(l) - occupancy[l]) begin
+        fail($sformatf(
+             "lane %0d advertised %0d credits with %0d flits held", l, credits_up[l], occupancy[l]
+             ));
+      end
+      grants_on[l] = grants_was[l];
+    end
+    send_percent = send_was;
+  endtask
+
+  task automatic configure(input node_t self, input int unsigned kx, input int unsigned ky,
+                           input int unsigned kz, input int unsigned budget, input bit in_region);
+    node_cfg = '0;
+    node_cfg.enable = 1'b1;
+    node_cfg.self = self;
+    node_cfg.radix_x = radix_t'(kx);
+    node_cfg.radix_y = radix_t'(ky);
+    node_cfg.radix_z = radix_t'(kz);
+    node_cfg.hop_budget = hops_t'(budget);
+    node_cfg.threshold = threshold_t'(128);
+    region = in_region;
+    marker_z = kz - 1;
+  endtask
+
+  // Reset the port and the model, then bring the link up
+  task automatic reset_port();
+    rst_n = 1'b0;
+    flit = '0;
+    grant = '0;
+    recover = '0;
+    lookup_gnt = 1'b0;
+    lookup_rsp = '0;
+    link_down();
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      waiting[l].delete();
+      send_queue[l].delete();
+      open_valid[l] = 1'b0;
+    end
+    packets.delete();
+    lookup_order.delete();
+    forced_routes.delete();
+    pending_valid  = 1'b0;
+    answer.valid   = 1'b0;
+    recovery_valid = 1'b0;
+    // Pulses registered before the reset are lost with it
+    for (int unsigned e = 0; e < NumEvents; e++) begin
+      expected_events[e] = seen_events[e];
+    end
+    steps(3);
+    rst_n = 1'b1;
+    steps(5);
+    link_up(1'b0);
+  endtask
+
+  // Zero-load latency: head on the pins in cycle 0, shown routed in 2 (3 with a
+  // lookup) and on the crossbar one cycle later
+  task automatic expect_timing(input int unsigned id, input longint routed_after,
+                               input string what);
+    packet_t p;
+    p = packets[id];
+    if (p.routed_cycle != p.arrival + routed_after || p.first_out != p.routed_cycle + 1) begin
+      fail($sformatf(
+           "%s: head in %0d, routed in %0d, out in %0d, expected routed in %0d",
+           what,
+           p.arrival,
+           p.routed_cycle,
+           p.first_out,
+           p.arrival + routed_after
+           ));
+    end
+  endtask
+
+  task automatic test_latency();
+    node_t       far;
+    int unsigned id;
+    far = '{z: 4'd0, y: 4'd0, x: 4'd1};
+    configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
+    set_policy(100, 100, 100);
+
+    id = next_packet;
+    queue_packet(LaneAdaptive, 1, far, 0, 0, 0, 0);
+    drain();
+    expect_timing(id, 2, "minimal head");
+
+    id = next_packet;
+    queue_packet(LaneAdaptive, 5, far, 0, 0, 0, 0);
+    drain();
+    if (LocalPort) begin
+      if (packets[id].routed_cycle != packets[id].tail_arrival + 1) begin
+        fail("local head not shown the cycle after its tail arrived");
+      end
+    end else begin
+      expect_timing(id, 2, "minimal packet");
+    end
+    if (packets[id].last_out != packets[id].first_out + 4) begin
+      fail("five-flit packet did not stream at one flit per cycle");
+    end
+
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      id = next_packet;
+      queue_packet(lane_e'(l), 1, node_cfg.self, 0, 0, 0, 0);
+      drain();
+      expect_timing(id, 2, "head for this node");
+    end
+
+    for (int unsigned l = 1; l < NumLanes; l++) begin
+      id = next_packet;
+      queue_packet(lane_e'(l), 1, far, 0, 1, 4'd5, 0);
+      drain();
+      expect_timing(id, 3, "escape lookup");
+    end
+
+    region = 1'b1;
+    id = next_packet;
+    queue_packet(LaneAdaptive, 1, far, 0, 0, 0, 0);
+    drain();
+    expect_timing(id, Cfg.DetourTable ? 3 : 2, "head in a fault region");
+    region = 1'b0;
+  endtask
+
+  // Back-to-back packets on one lane leave at one flit per cycle
+  task automatic expect_stream(input int unsigned flits, input string what);
+    longint span;
+    span = longint'(flits) - 1;
+    if (out_log.size() != flits) begin
+      fail($sformatf("%s: %0d flits out, expected %0d", what, out_log.size(), flits));
+    end else if (out_log[flits-1] - out_log[0] != span) begin
+      fail($sformatf("%s: %0d flits took %0d cycles", what, flits, out_log[flits-1] - out_log[0] + 1
+           ));
+    end
+  endtask
+
+  task automatic test_back_to_back();
+    int unsigned flits;
+    configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
+    set_policy(100, 100, 100);
+
+    out_log.delete();
+    for (int unsigned n = 0; n < 40; n++) begin
+      queue_packet(LaneAdaptive, 1, random_node(20), 0, 0, 0, 0);
+    end
+    drain();
+    expect_stream(40, "one-flit minimal packets");
+
+    out_log.delete();
+    for (int unsigned n = 0; n < 40; n++) begin
+      queue_packet(LaneEscape, 1, random_node(20), 0, 0, 0, 0);
+    end
+    drain();
+    expect_stream(40, "one-flit escape packets");
+
+    region = 1'b1;
+    out_log.delete();
+    for (int unsigned n = 0; n < 40; n++) begin
+      queue_packet(LaneAdaptive, 1, random_node(0), 0, 0, 0, 0);
+    end
+    drain();
+    expect_stream(40, "one-flit packets in a fault region");
+    region = 1'b0;
+
+    if (!LocalPort) begin
+      out_log.delete();
+      flits = 0;
+      for (int unsigned n = 0; n < 20; n++) begin
+        int unsigned length;
+        length = 1 + random_below(MaxPacketFlits);
+        flits += length;
+        queue_packet(LaneAdaptive, length, random_node(20), 0, 0, 0, 0);
+      end
+      drain();
+      expect_stream(flits, "packets of 1 to 9 flits");
+    end
+  endtask
+
+  task automatic test_protocol_errors();
+    node_t far;
+    far = '{z: 4'd2, y: 4'd3, x: 4'd0};
+    configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
+    set_policy(100, 100, 100);
+
+    // Body and tail with no open packet
+    queue_flit(LaneAdaptive, 1'b0, 1'b0, random_data(), 1'b0, 0);
+    queue_flit(LaneEscape, 1'b0, 1'b1, random_data(), 1'b0, 0);
+    queue_flit(LaneControl, 1'b0, 1'b1, random_data(), 1'b0, 0);
+    drain();
+
+    // A head inside an open packet
+    queue_flit(LaneEscape, 1'b1, 1'b0, head_data(far, 0, 0, 0), 1'b0, 0);
+    queue_flit(LaneEscape, 1'b0, 1'b0, random_data(), 1'b0, 0);
+    queue_flit(LaneEscape, 1'b1, 1'b1, head_data(far, 0, 0, 0), 1'b0, 0);
+    queue_flit(LaneEscape, 1'b0, 1'b1, random_data(), 1'b0, 0);
+    queue_flit(LaneAdaptive, 1'b1, 1'b0, head_data(far, 0, 0, 0), 1'b0, 0);
+    queue_flit(LaneAdaptive, 1'b1, 1'b0, head_data(far, 0, 0, 0), 1'b0, 0);
+    queue_flit(LaneAdaptive, 1'b0, 1'b1, random_data(), 1'b0, 0);
+    drain();
+
+    // A flit without a credit into a full lane
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      grants_on[l] = 1'b0;
+    end
+    queue_packet(LaneAdaptive, 9, far, 0, 0, 0, 0);
+    queue_packet(LaneAdaptive, 7, node_cfg.self, 0, 0, 0, 0);
+    queue_packet(LaneEscape, 9, far, 0, 0, 0, 0);
+    queue_packet(LaneEscape, 1, far, 0, 0, 0, 0);
+    queue_packet(LaneControl, 1, far, 0, 0, 0, 0);
+    send_all(100);
+    steps(10);
+    queue_flit(LaneAdaptive, 1'b1, 1'b1, head_data(far, 0, 0, 0), 1'b1, 0);
+    queue_flit(LaneEscape, 1'b0, 1'b1, random_data(), 1'b1, 0);
+    queue_flit(LaneControl, 1'b1, 1'b1, head_data(far, 0, 0, 0), 1'b1, 0);
+    send_all(20);
+    steps(10);
+    drain();
+  endtask
+
+  task automatic test_discard();
+    kz_route_t route;
+    node_t     far;
+    far = '{z: 4'd3, y: 4'd3, x: 4'd3};
+    configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
+    set_policy(100, 100, 100);
+    route = '0;
+    route.discard = 1'b1;
+    route.lane = LaneEscape;
+    route.stamp = 1'b1;
+
+    // Dead destination streaming in, a live packet right behind
+    forced_routes.push_back(route);
+    queue_packet(LaneEscape, 9, far, 0, 0, 0, 0);
+    queue_packet(LaneEscape, 3, far, 0, 0, 0, 0);
+    drain();
+
+    // Dead destination already buffered, then discarded at once
+    lookup_percent = 0;
+    forced_routes.push_back(route);
+    queue_packet(LaneEscape, 8, far, 0, 1, 0, 0);
+    queue_packet(LaneEscape, 1, far, 0, 0, 0, 0);
+    send_all(100);
+    steps(5);
+    drain();
+
+    // Detour lookup answering dead, on the adaptive lane
+    region = 1'b1;
+    route.lane = LaneAdaptive;
+    route.stamp = 1'b0;
+    forced_routes.push_back(route);
+    queue_packet(LaneAdaptive, 4, far, 0, 0, 0, 0);
+    queue_packet(LaneAdaptive, 2, far, 0, 0, 0, 0);
+    drain();
+    region = 1'b0;
+  endtask
+
+  task automatic test_recovery();
+    kz_route_t   route;
+    node_t       far;
+    int unsigned id;
+    far = '{z: 4'd0, y: 4'd0, x: 4'd0};
+    configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
+    set_policy(100, 100, 100);
+
+    // Minimal head taken for recovery twice before it may leave
+    grants_on[LaneAdaptive] = 1'b0;
+    id = next_packet;
+    queue_packet(LaneAdaptive, 3, far, 0, 0, 0, 0);
+    queue_packet(LaneAdaptive, 2, far, 0, 0, 0, 0);
+    send_all(20);
+    steps(3);
+    if (!packets[id].seen_routed) begin
+      fail("recovery test head not routed");
+    end
+    recover_percent = 100;
+    steps(1);
+    recover_percent = 0;
+    steps(4);
+    recover_percent = 100;
+    steps(1);
+    recover_percent = 0;
+    steps(4);
+    grants_on[LaneAdaptive] = 1'b1;
+    drain();
+    if (packets[id].route.lane != LaneEscape) begin
+      fail("recovered head did not take the escape lane");
+    end
+
+    // Recovery answered with a dead destination
+    grants_on[LaneAdaptive] = 1'b0;
+    queue_packet(LaneAdaptive, 5, far, 0, 0, 0, 0);
+    queue_packet(LaneAdaptive, 1, far, 0, 0, 0, 0);
+    send_all(20);
+    steps(3);
+    route = '0;
+    route.discard = 1'b1;
+    route.lane = LaneEscape;
+    forced_routes.push_back(route);
+    recover_percent = 100;
+    steps(1);
+    recover_percent = 0;
+    steps(4);
+    grants_on[LaneAdaptive] = 1'b1;
+    drain();
+
+    // Recovery while the lookup port is slow and new heads wait behind it
+    grants_on[LaneAdaptive] = 1'b0;
+    queue_packet(LaneAdaptive, 2, far, 0, 0, 0, 0);
+    send_all(20);
+    steps(3);
+    lookup_percent  = 30;
+    recover_percent = 100;
+    steps(1);
+    recover_percent = 0;
+    for (int unsigned n = 0; n < 6; n++) begin
+      queue_packet(LaneEscape, 1, far, 0, 0, 0, 0);
+      queue_packet(LaneAdaptive, 1, random_node(30), 0, 0, 0, 0);
+    end
+    send_all(200);
+    grants_on[LaneAdaptive] = 1'b1;
+    drain();
+  endtask
+
+  task automatic test_hop_budget();
+    node_t far;
+    far = '{z: 4'd2, y: 4'd0, x: 4'd1};
+    configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 8, 1'b0);
+    set_policy(100, 100, 100);
+    queue_packet(LaneAdaptive, 2, far, 7, 0, 0, 0);
+    queue_packet(LaneAdaptive, 2, far, 8, 0, 0, 0);
+    queue_packet(LaneAdaptive, 1, far, 200, 0, 0, 0);
+    queue_packet(LaneAdaptive, 1, node_cfg.self, 200, 0, 0, 0);
+    queue_packet(LaneEscape, 1, far, 200, 1, 4'd3, 0);
+    drain();
+    configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 0, 1'b0);
+    queue_packet(LaneAdaptive, 2, far, 255, 0, 0, 0);
+    drain();
+  endtask
+
+  task automatic test_link();
+    node_t far;
+    far = '{z: 4'd2, y: 4'd2, x: 4'd2};
+    configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
+    set_policy(100, 100, 100);
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      grants_on[l] = 1'b0;
+    end
+    queue_packet(LaneAdaptive, 5, far, 0, 0, 0, 0);
+    queue_packet(LaneEscape, 3, far, 0, 0, 0, 0);
+    send_all(50);
+    steps(5);
+
+    // Flits while the port does not receive are ignored
+    link_down();
+    queue_flit(LaneAdaptive, 1'b1, 1'b1, head_data(far, 0, 0, 0), 1'b1, 0);
+    queue_flit(LaneControl, 1'b0, 1'b0, random_data(), 1'b1, 0);
+    send_all(10);
+    steps(5);
+
+    // Packets held keep leaving, with no credits returned
+    grants_on[LaneEscape] = 1'b1;
+    steps(15);
+    link_up(1'b0);
+    drain();
+
+    // The rise while flits leave every cycle
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      grants_on[l] = 1'b0;
+    end
+    queue_packet(LaneAdaptive, 9, far, 0, 0, 0, 0);
+    queue_packet(LaneAdaptive, 7, far, 0, 0, 0, 0);
+    send_all(50);
+    steps(5);
+    link_down();
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      grants_on[l] = 1'b1;
+    end
+    link_up(1'b1);
+    drain();
+  endtask
+
+  // The local port shows a head only once its tail is buffered
+  task automatic test_slow_sender();
+    node_t far;
+    far = '{z: 4'd2, y: 4'd1, x: 4'd0};
+    configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
+    set_policy(100, 100, 100);
+    for (int unsigned n = 0; n < 5; n++) begin
+      queue_flit(LaneAdaptive, n == 0, n == 4, (n == 0) ? head_data(far, 0, 0, 0) : random_data(),
+                 1'b0, 3);
+    end
+    for (int unsigned n = 0; n < 9; n++) begin
+      queue_flit(LaneEscape, n == 0, n == 8, (n == 0) ? head_data(far, 0, 0, 0) : random_data(),
+                 1'b0, 2);
+    end
+    drain();
+  endtask
+
+  // Random traffic with random partners on a fixed seed
+  task automatic random_traffic(input int unsigned packet_count, input int unsigned error_percent);
+    for (int unsigned n = 0; n < packet_count; n++) begin
+      lane_e       lane;
+      int unsigned length;
+      int unsigned pick;
+      node_t       dest;
+      hops_t       hops;
+      pick = random_below(10);
+      lane = (pick < 6) ? LaneAdaptive : (pick < 9) ? LaneEscape : LaneControl;
+      length = (lane == LaneControl) ? 1 : 1 + random_below(MaxPacketFlits);
+      dest = random_node(15);
+      hops = (node_cfg.hop_budget == 0) ? hops_t'(random_word()) :
+          hops_t'(random_below(32'(node_cfg.hop_budget)));
+      // Hop recoveries go to the marked plane, so a recovery lookup names its head
+      if (lane == LaneAdaptive && node_cfg.hop_budget != 0 && chance(20)) begin
+        hops   = node_cfg.hop_budget + hops_t'(random_below(3));
+        dest.z = 4'(marker_z);
+      end
+      for (int unsigned f = 0; f < length; f++) begin
+        queue_flit(lane, f == 0, f == length - 1, (f == 0) ? head_data(
+                   dest, hops, 1'(random_word()), epoch_t'(random_word())) : random_data(), 1'b0,
+                   chance(20) ? random_below(4) : 0);
+        if (f == 0 && length > 1 && chance(error_percent)) begin
+          queue_flit(lane, 1'b1, chance(50), head_data(dest, 0, 0, 0), 1'b0, 0);
+        end
+      end
+      if (chance(error_percent)) begin
+        queue_flit(lane_e'(random_below(NumLanes)), 1'b0, chance(50), random_data(), 1'b0, 0);
+      end
+    end
+  endtask
+
+  task automatic test_random(input int unsigned seed, input int unsigned cycles);
+    node_t       self;
+    int unsigned kx;
+    int unsigned ky;
+    int unsigned kz;
+    int unsigned budgets[3] = '{0, 6, 40};
+    int unsigned n;
+    rng  = seed;
+    kx   = 1 + random_below(16);
+    ky   = 1 + random_below(16);
+    kz   = 2 + random_below(15);
+    self = '{z: 4'(random_below(kz - 1)), y: 4'(random_below(ky)), x: 4'(random_below(kx))};
+    configure(self, kx, ky, kz, budgets[random_below(3)], chance(40));
+    grant_percent = 40 + random_below(61);
+    lookup_percent = 30 + random_below(71);
+    send_percent = 50 + random_below(51);
+    recover_percent = random_below(8);
+    discard_percent = 10;
+    eject_percent = 10;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      grants_on[l] = 1'b1;
+    end
+    random_traffic(cycles / 5, 3);
+    n = 0;
+    while (sending() && n < cycles * 4) begin
+      steps(1);
+      n++;
+    end
+    drain();
+  endtask
+
+  task automatic test_reset_in_traffic();
+    rng = 32'h5eed_0005;
+    configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 8, 1'b0);
+    set_policy(70, 60, 90);
+    recover_percent = 5;
+    random_traffic(60, 3);
+    steps(150);
+    reset_port();
+    set_policy(70, 60, 90);
+    random_traffic(60, 3);
+    send_all(2000);
+    drain();
+  endtask
+
+  initial begin
+    done_o = 1'b0;
+    errors = 0;
+    cycle = 0;
+    next_packet = 0;
+    idle_cycles = 0;
+    lookup_idle = 0;
+    rng = 32'h1234_5678 + PortIndex;
+    for (int unsigned e = 0; e < NumEvents; e++) begin
+      seen_events[e] = 0;
+      expected_events[e] = 0;
+    end
+    recover_percent = 0;
+    discard_percent = 0;
+    eject_percent   = 0;
+    set_policy(100, 100, 100);
+    configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
+    reset_port();
+
+    test_latency();
+    test_back_to_back();
+    test_protocol_errors();
+    test_discard();
+    test_recovery();
+    test_hop_budget();
+    test_link();
+    test_slow_sender();
+    for (int unsigned s = 1; s <= 6; s++) begin
+      test_random(32'h0001_0000 * s + 32'h77, 2500);
+    end
+    test_reset_in_traffic();
+
+    $display("port %0d: %0d cycles, %0d packets, events %p, %0d errors", PortIndex, cycle,
+             next_packet, seen_events, errors);
+    errors_o = errors;
+    done_o   = 1'b1;
+  end
+
+endmodule
