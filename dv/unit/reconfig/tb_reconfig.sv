@@ -1,0 +1,574 @@
+// Reconfiguration controller with the table banks, checked against a reference model
+module tb_reconfig;
+  import kz_pkg::*;
+
+  localparam kz_cfg_t Cfg = KzDefaultCfg;
+  localparam int unsigned EntryWidth = entry_width(Cfg);
+  localparam int unsigned WordWidth = 2 * EntryWidth;
+  localparam int unsigned WordAddrWidth = TableIndexWidth - 1;
+  localparam int unsigned NumDeadReads = NumBanks + 1;
+  localparam time ClkPeriod = 10ns;
+  localparam int unsigned DoneTimeout = 20;
+
+  typedef enum int unsigned {
+    SeenArm,
+    SeenArmError,
+    SeenCommit,
+    SeenCommitBoth,
+    SeenCommitError,
+    SeenRetireError,
+    SeenNoneError,
+    SeenTableWrite,
+    SeenTableWriteError,
+    SeenTableRead,
+    SeenTableReadLive,
+    SeenBitmapWrite,
+    SeenBitmapRead,
+    SeenIllegalOp,
+    SeenBackToBack,
+    SeenResetMidOp,
+    NumSeen
+  } seen_e;
+
+  logic clk;
+  logic rst_n;
+
+  kz_cfg_req_t cfg_req;
+  kz_cfg_rsp_t cfg_rsp;
+  kz_bank_t [NumBanks-1:0] bank;
+  logic region;
+  epoch_t current_epoch;
+  logic [NumBanks-1:0] ram_en;
+  logic [NumBanks-1:0] ram_we;
+  logic [NumBanks-1:0][WordAddrWidth-1:0] ram_addr;
+  logic [NumBanks-1:0][WordWidth-1:0] ram_wdata;
+  logic [NumBanks-1:0][WordWidth-1:0] ram_rdata;
+  logic bitmap_we;
+  logic [BitmapIndexWidth-1:0] bitmap_word;
+  logic [BitmapWordWidth-1:0] bitmap_wdata;
+  logic [BitmapWordWidth-1:0] bitmap_rdata;
+  node_t [NumDeadReads-1:0] dead_addr;
+  logic [NumDeadReads-1:0] dead;
+
+  kz_reconfig_ctrl #(
+    .Cfg(Cfg)
+  ) u_reconfig (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .cfg_req_i      (cfg_req),
+    .cfg_rsp_o      (cfg_rsp),
+    .bank_o         (bank),
+    .region_o       (region),
+    .current_epoch_o(current_epoch),
+    .ram_en_o       (ram_en),
+    .ram_we_o       (ram_we),
+    .ram_addr_o     (ram_addr),
+    .ram_wdata_o    (ram_wdata),
+    .ram_rdata_i    (ram_rdata),
+    .bitmap_we_o    (bitmap_we),
+    .bitmap_word_o  (bitmap_word),
+    .bitmap_wdata_o (bitmap_wdata),
+    .bitmap_rdata_i (bitmap_rdata)
+  );
+
+  // The lookup port stays idle here
+  kz_route_table #(
+    .Cfg         (Cfg),
+    .NumDeadReads(NumDeadReads)
+  ) u_table (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .lookup_en_i   ('0),
+    .lookup_addr_i ('0),
+    .cfg_en_i      (ram_en),
+    .cfg_we_i      (ram_we),
+    .cfg_addr_i    (ram_addr),
+    .cfg_wdata_i   (ram_wdata),
+    .rdata_o       (ram_rdata),
+    .bitmap_we_i   (bitmap_we),
+    .bitmap_word_i (bitmap_word),
+    .bitmap_wdata_i(bitmap_wdata),
+    .bitmap_rdata_o(bitmap_rdata),
+    .dead_addr_i   (dead_addr),
+    .dead_o        (dead)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #(ClkPeriod / 2) clk = ~clk;
+  end
+
+  // Reference state
+  kz_bank_t bank_model[NumBanks];
+  logic [EntryWidth-1:0] table_model[NumBanks][NumNodes];
+  bit table_known[NumBanks][NumNodes];
+  logic [BitmapWordWidth-1:0] bitmap_model[BitmapWords];
+
+  // Operation in flight and its expected answer
+  bit in_flight;
+  int unsigned in_flight_cycles;
+  kz_cfg_req_t flight_req;
+  bit want_error;
+  bit check_data;
+  logic [ApbDataWidth-1:0] want_data;
+  bit bitmap_pending;
+  int unsigned bitmap_pending_word;
+  logic [BitmapWordWidth-1:0] bitmap_pending_data;
+
+  bit done_seen;
+  kz_cfg_rsp_t last_rsp;
+  int unsigned seen[NumSeen];
+  int unsigned errors;
+  int unsigned ops_checked;
+
+  function automatic void model_reset();
+    for (int b = 0; b < NumBanks; b++) begin
+      bank_model[b] = '{state: BankFree, epoch: '0, region: 1'b0};
+      for (int n = 0; n < NumNodes; n++) table_known[b][n] = 1'b0;
+    end
+    for (int w = 0; w < BitmapWords; w++) bitmap_model[w] = '0;
+    in_flight = 1'b0;
+    bitmap_pending = 1'b0;
+  endfunction
+
+  // Expected answer and state change of one operation, from the operation rules
+  function automatic void model_issue(input kz_cfg_req_t request);
+    bank_cmd_e   cmd;
+    int unsigned cmd_bank;
+    int unsigned loaded_count;
+    int unsigned commit_bank;
+
+    want_error = 1'b0;
+    check_data = 1'b0;
+    want_data  = '0;
+
+    case (request.op)
+      CfgBankCmd: begin
+        cmd = bank_cmd_e'(request.data[1:0]);
+        cmd_bank = int'(request.data[4]);
+        if (cmd == BankCmdArm) begin
+          if (bank_model[cmd_bank].state == BankFree) begin
+            bank_model[cmd_bank].state  = BankLoaded;
+            bank_model[cmd_bank].epoch  = request.data[11:8];
+            bank_model[cmd_bank].region = request.data[12];
+            seen[SeenArm]++;
+          end else begin
+            want_error = 1'b1;
+            seen[SeenArmError]++;
+          end
+        end else if (cmd == BankCmdCommit) begin
+          loaded_count = 0;
+          commit_bank  = 0;
+          for (int b = 0; b < NumBanks; b++) begin
+            if (bank_model[b].state == BankLoaded) begin
+              loaded_count++;
+              commit_bank = b;
+            end
+          end
+          if (loaded_count == 0) begin
+            want_error = 1'b1;
+            seen[SeenCommitError]++;
+          end else begin
+            if (loaded_count > 1) begin
+              commit_bank = cmd_bank;
+              seen[SeenCommitBoth]++;
+            end
+            for (int b = 0; b < NumBanks; b++) begin
+              if (bank_model[b].state == BankCurrent) bank_model[b].state = BankDraining;
+            end
+            bank_model[commit_bank].state = BankCurrent;
+            seen[SeenCommit]++;
+          end
+        end else begin
+          want_error = 1'b1;
+          seen[(cmd==BankCmdRetire)?SeenRetireError : SeenNoneError]++;
+        end
+      end
+      CfgTableWrite: begin
+        if (bank_model[request.bank].state == BankFree) begin
+          table_model[request.bank][request.index] = request.data[EntryWidth-1:0];
+          table_known[request.bank][request.index] = 1'b1;
+          seen[SeenTableWrite]++;
+        end else begin
+          want_error = 1'b1;
+          seen[SeenTableWriteError]++;
+        end
+      end
+      CfgTableRead: begin
+        check_data = table_known[request.bank][request.index];
+        want_data  = ApbDataWidth'(table_model[request.bank][request.index]);
+        seen[SeenTableRead]++;
+        if (bank_model[request.bank].state != BankFree && check_data) seen[SeenTableReadLive]++;
+      end
+      CfgBitmapWrite: begin
+        bitmap_pending = 1'b1;
+        bitmap_pending_word = int'(request.index[BitmapIndexWidth-1:0]);
+        bitmap_pending_data = request.data;
+        seen[SeenBitmapWrite]++;
+      end
+      CfgBitmapRead: begin
+        check_data = 1'b1;
+        want_data  = bitmap_model[request.index[BitmapIndexWidth-1:0]];
+        seen[SeenBitmapRead]++;
+      end
+      default: begin
+        want_error = 1'b1;
+        seen[SeenIllegalOp]++;
+      end
+    endcase
+  endfunction
+
+  // Late in every cycle: outputs against the model, answers, RAM port rules
+  task automatic monitor_cycle();
+    logic   want_region;
+    epoch_t want_epoch;
+
+    if (!rst_n) return;
+
+    // Bank view
+    want_region = 1'b0;
+    want_epoch  = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (bank[b] !== bank_model[b]) begin
+        $error("bank %0d: got %p, want %p", b, bank[b], bank_model[b]);
+        errors++;
+      end
+      if (bank_model[b].state == BankCurrent) begin
+        want_region = Cfg.DetourTable && bank_model[b].region;
+        want_epoch  = bank_model[b].epoch;
+      end
+    end
+    if (region !== want_region || current_epoch !== want_epoch) begin
+      $error("region %b epoch %0d, want %b %0d", region, current_epoch, want_region, want_epoch);
+      errors++;
+    end
+
+    // RAM port
+    if ($isunknown(ram_en) || $isunknown(ram_we) || $onehot0(ram_en) !== 1'b1) begin
+      $error("RAM enables %b write %b", ram_en, ram_we);
+      errors++;
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      if (ram_we[b] && (!ram_en[b] || bank_model[b].state != BankFree)) begin
+        $error("bank %0d written while %s", b, bank_model[b].state.name());
+        errors++;
+      end
+    end
+
+    // Dead bits
+    for (int r = 0; r < NumDeadReads; r++) begin
+      if (dead[r] !== bitmap_model[dead_addr[r][NodeWidth-1:5]][dead_addr[r][4:0]]) begin
+        $error("dead bit of node %h: got %b", dead_addr[r], dead[r]);
+        errors++;
+      end
+    end
+
+    // Answer
+    if ($isunknown(cfg_rsp.done)) begin
+      $error("unknown done");
+      errors++;
+    end else if (cfg_rsp.done) begin
+      if (!in_flight) begin
+        $error("done with no operation in flight");
+        errors++;
+      end else begin
+        ops_checked++;
+        if (cfg_rsp.error !== want_error) begin
+          $error("op %0d bank %0d index %h data %h: error %b, want %b", flight_req.op,
+                 flight_req.bank, flight_req.index, flight_req.data, cfg_rsp.error, want_error);
+          errors++;
+        end
+        if (check_data && cfg_rsp.data !== want_data) begin
+          $error("op %0d bank %0d index %h: data %h, want %h", flight_req.op, flight_req.bank,
+                 flight_req.index, cfg_rsp.data, want_data);
+          errors++;
+        end
+      end
+      in_flight = 1'b0;
+      done_seen = 1'b1;
+      last_rsp  = cfg_rsp;
+      if (bitmap_pending) begin
+        bitmap_model[bitmap_pending_word] = bitmap_pending_data;
+        bitmap_pending = 1'b0;
+      end
+    end else if (in_flight) begin
+      in_flight_cycles++;
+      if (in_flight_cycles > DoneTimeout) begin
+        $error("op %0d: no answer after %0d cycles", flight_req.op, DoneTimeout);
+        errors++;
+        in_flight = 1'b0;
+      end
+    end
+
+    // A request in this cycle, answered at the earliest in the next one
+    if (cfg_req.valid) begin
+      if (in_flight) begin
+        $error("testbench issued an operation while one was in flight");
+        errors++;
+      end
+      if (cfg_rsp.done) seen[SeenBackToBack]++;
+      in_flight = 1'b1;
+      in_flight_cycles = 0;
+      flight_req = cfg_req;
+      model_issue(cfg_req);
+    end
+  endtask
+
+  task automatic tick();
+    #(ClkPeriod * 6 / 10);
+    monitor_cycle();
+    @(posedge clk);
+    #(ClkPeriod / 10);
+    for (int r = 0; r < NumDeadReads; r++) dead_addr[r] = node_t'($urandom());
+  endtask
+
+  // One operation, the request held for exactly one cycle
+  task automatic do_op(input cfg_op_e op, input logic bank_sel, input int unsigned index,
+                       input logic [ApbDataWidth-1:0] data, output kz_cfg_rsp_t rsp);
+    int unsigned waited;
+    cfg_req.valid = 1'b1;
+    cfg_req.op = op;
+    cfg_req.bank = bank_sel;
+    cfg_req.index = NodeWidth'(index);
+    cfg_req.data = data;
+    tick();
+    // An answer in the request cycle belongs to the operation before
+    done_seen = 1'b0;
+    cfg_req = '0;
+    cfg_req.data = ApbDataWidth'($urandom());
+    waited = 0;
+    while (!done_seen && waited <= DoneTimeout) begin
+      tick();
+      waited++;
+    end
+    rsp = last_rsp;
+  endtask
+
+  function automatic logic [ApbDataWidth-1:0] bank_cmd(
+      input bank_cmd_e cmd, input logic bank_sel, input epoch_t epoch, input logic region_flag);
+    logic [ApbDataWidth-1:0] data;
+    // Unused bits random, they must be ignored
+    data = ApbDataWidth'($urandom()) & ~32'h0000_1F13;
+    data[1:0] = cmd;
+    data[4] = bank_sel;
+    data[11:8] = epoch;
+    data[12] = region_flag;
+    return data;
+  endfunction
+
+  function automatic logic [ApbDataWidth-1:0] random_entry();
+    return ApbDataWidth'($urandom());
+  endfunction
+
+  // Directed checks of one bank state and answer
+  task automatic expect_state(input int unsigned b, input bank_state_e state);
+    if (bank_model[b].state != state) begin
+      $error("directed sequence: bank %0d is %s, expected %s", b, bank_model[b].state.name(),
+             state.name());
+      errors++;
+    end
+  endtask
+
+  task automatic expect_error(input kz_cfg_rsp_t rsp, input bit error, input string what);
+    if (rsp.error !== error) begin
+      $error("%s: error %b, expected %b", what, rsp.error, error);
+      errors++;
+    end
+  endtask
+
+  task automatic apply_reset(input int unsigned cycles_in);
+    kz_cfg_req_t pending_req;
+    pending_req = flight_req;
+    if (in_flight) begin
+      seen[SeenResetMidOp]++;
+      // The word of an interrupted table write may or may not be written
+      if (pending_req.op == CfgTableWrite) begin
+        for (int b = 0; b < NumBanks; b++) begin
+          table_known[b][{pending_req.index[NodeWidth-1:1], 1'b0}] = 1'b0;
+          table_known[b][{pending_req.index[NodeWidth-1:1], 1'b1}] = 1'b0;
+        end
+      end
+    end
+    repeat (cycles_in) tick();
+    rst_n   = 1'b0;
+    cfg_req = '0;
+    // A logic reset leaves the RAM alone, but we treat its contents as lost
+    model_reset();
+    repeat (3) tick();
+    rst_n = 1'b1;
+  endtask
+
+  // Write an entry, then its neighbour in the same word, and read both back
+  task automatic pair_check(input logic bank_sel, input int unsigned index);
+    kz_cfg_rsp_t rsp;
+    logic [ApbDataWidth-1:0] first;
+    logic [ApbDataWidth-1:0] second;
+    first  = random_entry();
+    second = random_entry();
+    do_op(CfgTableWrite, bank_sel, index, first, rsp);
+    do_op(CfgTableRead, bank_sel, index, '0, rsp);
+    do_op(CfgTableWrite, bank_sel, index ^ 1, second, rsp);
+    do_op(CfgTableRead, bank_sel, index, '0, rsp);
+    do_op(CfgTableRead, bank_sel, index ^ 1, '0, rsp);
+  endtask
+
+  task automatic random_op();
+    kz_cfg_rsp_t rsp;
+    int unsigned pick;
+    int unsigned index;
+    logic bank_sel;
+    pick = $urandom_range(99);
+    bank_sel = 1'($urandom_range(1));
+    index = $urandom_range(NumNodes - 1);
+    // Often a neighbour of a known entry, so both halves of words get used
+    if ($urandom_range(1) == 1) index = index & 32'h0000_001F;
+    if (pick < 35) begin
+      do_op(CfgTableWrite, bank_sel, index, random_entry(), rsp);
+    end else if (pick < 60) begin
+      do_op(CfgTableRead, bank_sel, index, ApbDataWidth'($urandom()), rsp);
+    end else if (pick < 70) begin
+      do_op(CfgBitmapWrite, bank_sel, $urandom_range(BitmapWords - 1), $urandom(), rsp);
+    end else if (pick < 78) begin
+      do_op(CfgBitmapRead, bank_sel, $urandom_range(BitmapWords - 1), $urandom(), rsp);
+    end else if (pick < 95) begin
+      do_op(CfgBankCmd, bank_sel, index, bank_cmd(
+            bank_cmd_e'($urandom_range(
+                3
+            )),
+            1'($urandom_range(
+                1
+            )),
+            epoch_t'($urandom_range(
+                15
+            )),
+            1'($urandom_range(
+                1))
+            ), rsp);
+    end else begin
+      do_op(cfg_op_e'($urandom_range(5, 7)), bank_sel, index, $urandom(), rsp);
+    end
+  endtask
+
+  initial begin
+    kz_cfg_rsp_t rsp;
+    errors = 0;
+    ops_checked = 0;
+    for (int s = 0; s < NumSeen; s++) seen[s] = 0;
+    cfg_req = '0;
+    dead_addr = '0;
+    done_seen = 1'b0;
+    flight_req = '0;
+    rst_n = 1'b0;
+    model_reset();
+    repeat (3) @(posedge clk);
+    #(ClkPeriod / 10);
+    rst_n = 1'b1;
+
+    // After reset: all banks free, bitmap all live, first access works at once
+    for (int w = 0; w < BitmapWords; w++) begin
+      do_op(CfgBitmapRead, 1'b0, w, '0, rsp);
+    end
+
+    // Read-modify-write keeps the other half of the word
+    for (int i = 0; i < 40; i++) begin
+      pair_check(1'($urandom_range(1)), $urandom_range(NumNodes - 1));
+    end
+    pair_check(1'b0, 0);
+    pair_check(1'b1, NumNodes - 1);
+
+    // Arm and commit bank 0
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdArm, 1'b0, 4'd3, 1'b1), rsp);
+    expect_error(rsp, 1'b0, "arm of a free bank");
+    expect_state(0, BankLoaded);
+    do_op(CfgTableWrite, 1'b0, 5, random_entry(), rsp);
+    expect_error(rsp, 1'b1, "table write to a loaded bank");
+    do_op(CfgTableRead, 1'b0, 5, '0, rsp);
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdArm, 1'b0, 4'd4, 1'b0), rsp);
+    expect_error(rsp, 1'b1, "arm of a loaded bank");
+    do_op(CfgBankCmd, 1'b1, 0, bank_cmd(BankCmdCommit, 1'b1, 4'd0, 1'b0), rsp);
+    expect_error(rsp, 1'b0, "commit");
+    expect_state(0, BankCurrent);
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdCommit, 1'b0, 4'd0, 1'b0), rsp);
+    expect_error(rsp, 1'b1, "commit with nothing loaded");
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdRetire, 1'b0, 4'd0, 1'b0), rsp);
+    expect_error(rsp, 1'b1, "retire");
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdNone, 1'b0, 4'd0, 1'b0), rsp);
+    expect_error(rsp, 1'b1, "no command");
+    for (int op = 5; op < 8; op++) begin
+      do_op(cfg_op_e'(op), 1'b0, 0, '0, rsp);
+      expect_error(rsp, 1'b1, "illegal operation");
+    end
+    do_op(CfgTableWrite, 1'b0, 6, random_entry(), rsp);
+    expect_error(rsp, 1'b1, "table write to the current bank");
+
+    // Load and commit bank 1, bank 0 drains
+    pair_check(1'b1, 100);
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdArm, 1'b1, 4'd4, 1'b0), rsp);
+    expect_error(rsp, 1'b0, "arm of bank 1");
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdCommit, 1'b0, 4'd0, 1'b1), rsp);
+    expect_error(rsp, 1'b0, "commit of bank 1");
+    expect_state(0, BankDraining);
+    expect_state(1, BankCurrent);
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdArm, 1'b0, 4'd5, 1'b0), rsp);
+    expect_error(rsp, 1'b1, "arm of a draining bank");
+    do_op(CfgTableRead, 1'b1, 100, '0, rsp);
+    do_op(CfgTableRead, 1'b1, 101, '0, rsp);
+    do_op(CfgTableWrite, 1'b0, 100, random_entry(), rsp);
+    expect_error(rsp, 1'b1, "table write to a draining bank");
+
+    // A request in the cycle of the previous answer
+    cfg_req.valid = 1'b1;
+    cfg_req.op = CfgBankCmd;
+    cfg_req.data = bank_cmd(BankCmdNone, 1'b0, 4'd0, 1'b0);
+    tick();
+    do_op(CfgBitmapRead, 1'b0, 3, '0, rsp);
+    expect_error(rsp, 1'b0, "bitmap read right behind a bank command");
+
+    // Both banks loaded: the command names the bank to commit
+    apply_reset(0);
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdArm, 1'b0, 4'd7, 1'b1), rsp);
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdArm, 1'b1, 4'd8, 1'b0), rsp);
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdCommit, 1'b1, 4'd0, 1'b1), rsp);
+    expect_state(1, BankCurrent);
+    expect_state(0, BankLoaded);
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdCommit, 1'b1, 4'd0, 1'b0), rsp);
+    expect_state(0, BankCurrent);
+    expect_state(1, BankDraining);
+
+    // Random operations, resets now and then, some in the middle of an operation
+    for (int round = 0; round < 20; round++) begin
+      apply_reset(0);
+      for (int n = 0; n < 150; n++) begin
+        random_op();
+        // Next request in the cycle of the answer, or a few cycles later
+        if ($urandom_range(1) == 1) tick();
+      end
+      // Leave an operation in flight and reset under it
+      cfg_req.valid = 1'b1;
+      cfg_req.op = cfg_op_e'($urandom_range(4));
+      cfg_req.bank = 1'($urandom_range(1));
+      cfg_req.index = NodeWidth'($urandom_range(BitmapWords - 1));
+      cfg_req.data = $urandom();
+      tick();
+      cfg_req = '0;
+      apply_reset($urandom_range(2));
+    end
+
+    for (int s = 0; s < NumSeen; s++) begin
+      seen_e kind;
+      kind = seen_e'(s);
+      if (seen[s] == 0) begin
+        $error("case %s never seen", kind.name());
+        errors++;
+      end
+    end
+    $display("%0d operations checked", ops_checked);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
