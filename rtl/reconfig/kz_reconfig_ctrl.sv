@@ -90,8 +90,10 @@ module kz_reconfig_ctrl
     cmd_bank_d = bank_q;
     cmd_error  = 1'b1;
     case (cmd)
+      // An epoch must name one live bank, or escape lookups would be ambiguous
       BankCmdArm: begin
-        if (bank_q[cmd_bank].state == BankFree) begin
+        if (bank_q[cmd_bank].state == BankFree &&
+            !(bank_q[!cmd_bank].state != BankFree && bank_q[!cmd_bank].epoch == cmd_epoch)) begin
           cmd_bank_d[cmd_bank].state = BankLoaded;
           cmd_bank_d[cmd_bank].epoch = cmd_epoch;
           cmd_bank_d[cmd_bank].region = cmd_region;

@@ -147,7 +147,9 @@ module tb_reconfig;
         cmd = bank_cmd_e'(request.data[1:0]);
         cmd_bank = int'(request.data[4]);
         if (cmd == BankCmdArm) begin
-          if (bank_model[cmd_bank].state == BankFree) begin
+          if (bank_model[cmd_bank].state == BankFree &&
+              !(bank_model[1-cmd_bank].state != BankFree &&
+                bank_model[1-cmd_bank].epoch == request.data[11:8])) begin
             bank_model[cmd_bank].state  = BankLoaded;
             bank_model[cmd_bank].epoch  = request.data[11:8];
             bank_model[cmd_bank].region = request.data[12];
@@ -503,6 +505,8 @@ module tb_reconfig;
 
     // Load and commit bank 1, bank 0 drains
     pair_check(1'b1, 100);
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdArm, 1'b1, 4'd3, 1'b0), rsp);
+    expect_error(rsp, 1'b1, "arm with the epoch of the current bank");
     do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdArm, 1'b1, 4'd4, 1'b0), rsp);
     expect_error(rsp, 1'b0, "arm of bank 1");
     do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdCommit, 1'b0, 4'd0, 1'b1), rsp);
