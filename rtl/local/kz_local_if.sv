@@ -1,3 +1,4 @@
+// Local interface: AXI4-Stream ingress into port 0 and egress from it
 module kz_local_if
   import kz_pkg::*;
 #(
@@ -24,4 +25,54 @@ module kz_local_if
   input  logic             dead_i,
   output kz_local_events_t events_o
 );
+
+  logic bad_inject;
+  logic dead_dest;
+  logic poison_drop;
+
+  kz_local_ingress #(
+    .Cfg          (Cfg),
+    .flit_t       (flit_t),
+    .credit_t     (credit_t),
+    .axis_in_req_t(axis_in_req_t),
+    .axis_rsp_t   (axis_rsp_t)
+  ) u_ingress (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .node_cfg_i     (node_cfg_i),
+    .current_epoch_i(current_epoch_i),
+    .req_i          (ingress_req_i),
+    .rsp_o          (ingress_rsp_o),
+    .flit_o         (inject_flit_o),
+    .credit_i       (inject_credit_i),
+    .dead_addr_o    (dead_addr_o),
+    .dead_i         (dead_i),
+    .bad_inject_o   (bad_inject),
+    .dead_dest_o    (dead_dest)
+  );
+
+  kz_local_egress #(
+    .Cfg           (Cfg),
+    .flit_t        (flit_t),
+    .credit_t      (credit_t),
+    .axis_out_req_t(axis_out_req_t),
+    .axis_rsp_t    (axis_rsp_t)
+  ) u_egress (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .node_cfg_i   (node_cfg_i),
+    .flit_i       (eject_flit_i),
+    .credit_o     (eject_credit_o),
+    .req_o        (egress_req_o),
+    .rsp_i        (egress_rsp_i),
+    .poison_drop_o(poison_drop)
+  );
+
+  always_comb begin
+    events_o             = '0;
+    events_o.bad_inject  = bad_inject;
+    events_o.dead_dest   = dead_dest;
+    events_o.poison_drop = poison_drop;
+  end
+
 endmodule

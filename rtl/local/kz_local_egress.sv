@@ -1,0 +1,307 @@
+// Local egress
+//
+// Flits from the local output port are buffered per lane, and a packet is
+// counted as ready once its tail is in the buffer. A round-robin pick among the
+// lanes with a ready packet chooses the next packet, which then streams whole on
+// AXI4-Stream. A packet that carried poison on any flit is popped one flit per
+// cycle without TVALID and counted. Each lane returns credits like an input port,
+// starting with its free slots when the router is enabled.
+module kz_local_egress
+  import kz_pkg::*;
+#(
+  parameter kz_cfg_t Cfg            = KzDefaultCfg,
+  parameter type     flit_t         = kz_flit_t,
+  parameter type     credit_t       = kz_credit_t,
+  parameter type     axis_out_req_t = kz_axis_out_req_t,
+  parameter type     axis_rsp_t     = kz_axis_rsp_t
+) (
+  input  logic          clk_i,
+  input  logic          rst_ni,
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the enable bit and the node address are needed here
+  input  kz_node_cfg_t  node_cfg_i,
+  // verilator lint_on UNUSEDSIGNAL
+  input  flit_t         flit_i,
+  output credit_t       credit_o,
+  output axis_out_req_t req_o,
+  input  axis_rsp_t     rsp_i,
+  output logic          poison_drop_o
+);
+
+  localparam int unsigned LaneWidth = $bits(lane_e);
+
+  typedef struct packed {
+    logic                 head;
+    logic                 tail;
+    logic [DataWidth-1:0] data;
+  } egress_flit_t;
+
+  function automatic int unsigned lane_depth(input int unsigned lane);
+    if (lane == int'(LaneAdaptive)) begin
+      return Cfg.EgressAdaptiveDepth;
+    end else if (lane == int'(LaneEscape)) begin
+      return Cfg.EgressEscapeDepth;
+    end else if (lane == int'(LaneControl)) begin
+      return Cfg.EgressControlDepth;
+    end
+    return 0;
+  endfunction
+
+  logic                        enable;
+  logic                        enable_q;
+  logic                        enable_rise;
+
+  // Per lane buffers
+  logic         [NumLanes-1:0] push;
+  logic         [NumLanes-1:0] pop;
+  egress_flit_t [NumLanes-1:0] front;
+  logic         [NumLanes-1:0] front_poisoned;
+  logic         [NumLanes-1:0] ready;
+  logic         [NumLanes-1:0] credit;
+  logic         [NumLanes-1:0] poison_seen_q;
+
+  // Packet being sent
+  logic         [NumLanes-1:0] lane_q;
+  egress_flit_t                current;
+  logic                        current_poisoned;
+  logic                        active;
+  logic                        send;
+  logic                        take;
+  logic                        tail_taken;
+  logic                        pick;
+  logic         [NumLanes-1:0] pick_req;
+  logic         [NumLanes-1:0] pick_gnt;
+
+  // User bits held for the body beats
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the destination and the cause are read from the header
+  kz_header_t                  header;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                        reinject;
+  logic                        reinject_q;
+  eject_cause_e                cause_q;
+  logic                        poison_drop_q;
+
+  assign enable      = node_cfg_i.enable;
+  assign enable_rise = enable && !enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= enable;
+    end
+  end
+
+  for (genvar l = 0; l < NumLanes; l++) begin : g_lane
+    localparam int unsigned Depth = lane_depth(l);
+    localparam int unsigned LaneCountWidth = $clog2(Depth + 1);
+    localparam int unsigned PacketFlits = (l == int'(LaneControl)) ? 1 : MaxPacketFlits;
+
+    // Nothing leaves before its tail, so a lane must hold a whole packet
+    if (Depth < PacketFlits) begin : g_too_shallow
+      $fatal(1, "egress lane %0d holds %0d flits, less than a packet", l, Depth);
+    end
+
+    egress_flit_t                      wdata;
+    logic                              packet_poisoned;
+    logic         [LaneCountWidth-1:0] flit_count;
+    logic         [LaneCountWidth-1:0] packet_count;
+    logic                              packets_empty;
+    logic         [LaneCountWidth-1:0] pending_q;
+    logic         [LaneCountWidth-1:0] free_next;
+
+    assign push[l]         = flit_i.valid && (flit_i.lane == lane_e'(l));
+    assign wdata.head      = flit_i.head;
+    assign wdata.tail      = flit_i.tail;
+    assign wdata.data      = flit_i.data;
+    assign packet_poisoned = poison_seen_q[l] || flit_i.poison;
+
+    // Flits, whose fill the credits bound, so full and empty stay open
+    /* verilator lint_off PINCONNECTEMPTY */
+    kz_fifo #(
+      .Depth (Depth),
+      .data_t(egress_flit_t)
+    ) u_flits (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (push[l]),
+      .wdata_i(wdata),
+      .pop_i  (pop[l]),
+      .rdata_o(front[l]),
+      .empty_o(),
+      .full_o (),
+      .count_o(flit_count)
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    // One entry per packet whose tail is buffered
+    /* verilator lint_off PINCONNECTEMPTY */
+    kz_fifo #(
+      .Depth (Depth),
+      .data_t(logic)
+    ) u_packets (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (push[l] && flit_i.tail),
+      .wdata_i(packet_poisoned),
+      .pop_i  (pop[l] && front[l].tail),
+      .rdata_o(front_poisoned[l]),
+      .empty_o(packets_empty),
+      .full_o (),
+      .count_o(packet_count)
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        poison_seen_q[l] <= 1'b0;
+      end else if (push[l]) begin
+        poison_seen_q[l] <= packet_poisoned && !flit_i.tail;
+      end
+    end
+
+    // A lane whose last ready packet leaves in this cycle is not offered again
+    assign ready[l] = (tail_taken && lane_q[l]) ? (int'(packet_count) > 1) : !packets_empty;
+
+    // Pending credits, loaded with the free slots when the router is enabled. A body flit
+    // granted in the cycle the router was disabled can arrive just then, so the load leaves
+    // out a flit arriving in that cycle.
+    assign free_next = LaneCountWidth'(Depth) - flit_count - LaneCountWidth'(push[l]) +
+        LaneCountWidth'(pop[l]);
+    assign credit[l] = enable && (pending_q != '0);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pending_q <= '0;
+      end else if (!enable) begin
+        pending_q <= '0;
+      end else if (enable_rise) begin
+        pending_q <= free_next;
+      end else begin
+        pending_q <= pending_q + LaneCountWidth'(pop[l]) - LaneCountWidth'(credit[l]);
+      end
+    end
+  end
+
+  // Current packet, lane_q is one-hot or zero
+  always_comb begin
+    current          = '0;
+    current_poisoned = 1'b0;
+    foreach (lane_q[l]) begin
+      if (lane_q[l]) begin
+        current          = current | front[l];
+        current_poisoned = current_poisoned | front_poisoned[l];
+      end
+    end
+  end
+
+  assign active     = lane_q != '0;
+  assign send       = active && !current_poisoned;
+  assign take       = active && (current_poisoned || rsp_i.tready);
+  assign tail_taken = take && current.tail;
+  assign pop        = take ? lane_q : '0;
+
+  // Lane pick
+  assign pick       = !active || tail_taken;
+  assign pick_req   = pick ? ready : '0;
+
+  // The one-hot grant is used, not its index
+  /* verilator lint_off PINCONNECTEMPTY */
+  kz_rr_arbiter #(
+    .NumReq(NumLanes)
+  ) u_pick (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (pick_req),
+    .update_i (pick),
+    .gnt_o    (pick_gnt),
+    .gnt_idx_o(),
+    .valid_o  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_q <= '0;
+    end else if (pick) begin
+      lane_q <= pick_gnt;
+    end
+  end
+
+  // User bits, taken from the head and held for the rest of the packet
+  assign header   = header_of(current.data);
+  assign reinject = header.dest != node_cfg_i.self;
+
+  always_ff @(posedge clk_i) begin
+    if (send && rsp_i.tready && current.head) begin
+      reinject_q <= reinject;
+      cause_q    <= header.eject_cause;
+    end
+  end
+
+  always_comb begin
+    req_o                = '0;
+    req_o.tvalid         = send;
+    req_o.tdata          = current.data;
+    req_o.tlast          = current.tail;
+    req_o.tuser.first    = current.head;
+    req_o.tuser.reinject = current.head ? reinject : reinject_q;
+    req_o.tuser.cause    = current.head ? header.eject_cause : cause_q;
+    req_o.tuser.control  = lane_q[LaneControl];
+  end
+
+  always_comb begin
+    credit_o        = '0;
+    credit_o.credit = credit;
+  end
+
+  // Poisoned packets, counted as their tail is dropped
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      poison_drop_q <= 1'b0;
+    end else begin
+      poison_drop_q <= tail_taken && current_poisoned;
+    end
+  end
+
+  assign poison_drop_o = poison_drop_q;
+
+  // Assertions
+  // verilog_format: off
+`ifndef SYNTHESIS
+  logic [NumLanes-1:0] check_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_open_q <= '0;
+    end else if (flit_i.valid) begin
+      check_open_q[flit_i.lane] <= !flit_i.tail;
+    end
+  end
+
+  a_lane_legal : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    flit_i.valid |-> flit_i.lane != LaneWidth'(NumLanes));
+  a_head_outside_packet : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    flit_i.valid |-> flit_i.head == !check_open_q[flit_i.lane]);
+  a_axis_valid_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_o.tvalid && !rsp_i.tready |=> req_o.tvalid);
+  a_axis_data_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_o.tvalid && !rsp_i.tready |=>
+      $stable(req_o.tdata) && $stable(req_o.tlast) && $stable(req_o.tuser));
+  a_packet_whole : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_o.tvalid && rsp_i.tready && !req_o.tlast |=> req_o.tvalid);
+  a_lane_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(lane_q));
+
+  for (genvar l = 0; l < NumLanes; l++) begin : g_lane_check
+    a_credit_conserved : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      enable |-> int'(g_lane[l].pending_q) + int'(g_lane[l].flit_count) <=
+        int'(lane_depth(l)));
+    a_current_ready : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lane_q[l] |-> !g_lane[l].packets_empty);
+  end
+`endif
+  // verilog_format: on
+
+endmodule
