@@ -233,8 +233,11 @@ module kz_local_egress
   assign header   = header_of(current.data);
   assign reinject = header.dest != node_cfg_i.self;
 
-  always_ff @(posedge clk_i) begin
-    if (send && rsp_i.tready && current.head) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reinject_q <= 1'b0;
+      cause_q    <= EjectNone;
+    end else if (send && rsp_i.tready && current.head) begin
       reinject_q <= reinject;
       cause_q    <= header.eject_cause;
     end

@@ -138,12 +138,21 @@ module kz_local_ingress
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (accept) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_first_q    <= 1'b0;
+      beat_reinject_q <= 1'b0;
+      beat_last_q     <= 1'b0;
+    end else if (accept) begin
       beat_first_q    <= req_i.tuser.first;
       beat_reinject_q <= req_i.tuser.reinject;
       beat_last_q     <= req_i.tlast;
-      beat_data_q     <= req_i.tdata;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      beat_data_q <= req_i.tdata;
     end
   end
 
@@ -198,12 +207,21 @@ module kz_local_ingress
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (write) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_head_q   <= 1'b0;
+      out_tail_q   <= 1'b0;
+      out_poison_q <= 1'b0;
+    end else if (write) begin
       out_head_q   <= start_write;
       out_tail_q   <= out_tail;
       out_poison_q <= out_poison;
-      out_data_q   <= out_data;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (write) begin
+      out_data_q <= out_data;
     end
   end
 

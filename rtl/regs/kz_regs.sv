@@ -276,12 +276,21 @@ module kz_regs
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (cfg_start) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_op_q    <= CfgBankCmd;
+      cfg_bank_q  <= 1'b0;
+      cfg_index_q <= '0;
+    end else if (cfg_start) begin
       cfg_op_q <= cfg_op;
       cfg_bank_q <= table_bank_q;
       cfg_index_q <= (cfg_op == CfgBitmapWrite || cfg_op == CfgBitmapRead) ?
           NodeWidth'(bitmap_word_q) : table_index_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cfg_start) begin
       cfg_data_q <= (cfg_op == CfgTableWrite) ? (apb_req_i.pwdata & EntryMask) : apb_req_i.pwdata;
     end
   end
