@@ -1,0 +1,184 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+the faults they could show. A second reading of the plan against the
+requirements added cases C1 to C5. The table keeps each failing case, its
+severity, the fix (or why there is none) and the test or run that covers it. A
+test name is given only where that test exists and exercises the case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 6 40 30 20
+
+   * - #
+     - Sev.
+     - Failing case
+     - Fix
+     - Covered by
+   * - R1
+     - High
+     - During an epoch change after a link returns or the root moves, a link can
+       point up in the old tree and down in the new one. Old-epoch packets at
+       routers not yet committed and new-epoch packets at committed ones then
+       fill a ring of escape buffers, each waiting on the next. Each tree is
+       acyclic but their union is not, and nothing recovers an escape head
+       whose outputs are live. Control flits routed by each router's current
+       bank close the same cycle.
+     - While a router has a loaded or draining bank, an escape head blocked past
+       the threshold is ejected for reinjection. Control flits carry an epoch,
+       are routed by that epoch's bank, and go to the mailbox when blocked past
+       the threshold during a change.
+     - Epoch message model (``make model``). The ring test needs the escape
+       timeout, which is not built yet.
+   * - R2
+     - High
+     - An escape head leaves on a link that drops before its credit returns.
+       The sender ignores credit pulses from then on, so its resident count for
+       that epoch never reaches zero, every retire fails and throttling stays
+       on.
+     - A link drop releases every head the output port still holds in the
+       resident count and bumps the event counter.
+     - Epoch message model (``make model``). RTL not built yet.
+   * - R3
+     - High
+     - A link flaps while the upstream output drains a packet, and headless
+       body flits go out on fresh credits. Or the link drops during credit
+       advertisement and the upstream ends up with more credits than slots.
+     - Drain is latched per packet until its tail. Each input lane has a
+       pending-credit counter that is cleared on a drop, loaded with the free
+       slots on a rise and incremented per freed slot. Headless flits and
+       flits without credit are discarded and counted, and their credits
+       returned.
+     - Input port unit test (pending counters, headless and no-credit
+       discards). Drain is not built yet.
+   * - R4
+     - High
+     - A recovering head reads bank A, firmware commits before it leaves, and
+       the rewrite stamps bank B's epoch with A's phase. Downstream routes it
+       by B, so it can take an up link after a down link, and the resident
+       counts go wrong.
+     - The lookup returns the bank and epoch with the entry, both are kept in
+       the packet's route state, and the stamp, phase and counts use them.
+     - Epoch pipeline model (``make model``); lookup unit test (stored bank
+       and epoch).
+   * - R5
+     - High
+     - Firmware writes only changed entries into a free bank whose contents are
+       two epochs old, or unknown after a reset, so the table mixes trees.
+     - A diff is taken against that bank's own last contents, and each bank's
+       first load after a reset is whole.
+     - Epoch message model (``make model``); firmware self-test (diff against
+       the bank's shadow).
+   * - R6
+     - High
+     - VC allocation chained a 16:1 route-state read, a most-credits compare
+       over six candidates and a 14-way round-robin, about 2.3 to 3.0 ns
+       against 1.876 ns.
+     - The front packet's route state and a credit ranking per lane are
+       registered, so the output pick is a masked priority select before the
+       arbiters.
+     - ``make synth``
+   * - R7
+     - High
+     - Lookup arbitration straight from the input pins took about 2.05 ns plus
+       the input delay.
+     - Only the FIFO write hangs off the pins. Route compute and lookup
+       arbitration work from the registered head in the next cycle, with
+       speculative switch allocation keeping the latency at 4 and 5.
+     - Zero-load latency tests; ``make synth``
+   * - R8
+     - High
+     - With one lookup per bank per cycle, a region router carrying only
+       one-flit packets needs 1.62 lookups per cycle at 0.4 load and saturates
+       near 0.25.
+     - No change: the bank size is the specification's. The throughput targets
+       use lengths of 1 to 9 flits, and the one-flit limit is documented.
+     - Throughput measurement with the 1 to 9 mix
+   * - R9
+     - High
+     - VC allocation ran only after the previous tail had crossed, leaving idle
+       cycles between packets on a lane, so the local port could not carry 0.5
+       flits per cycle of short packets.
+     - The output lane is released on the tail's switch grant, and the next
+       packet allocates in the following cycle with speculative switch
+       allocation.
+     - Back-to-back one-flit packet test
+   * - R10
+     - High
+     - A head holding an output lane gets its switch grant in the same cycle as
+       its blocked counter passes the threshold. It leaves on one lane and its
+       body follows on another.
+     - The allocator owns the decision. The detector releases a lane only when
+       the head has no grant, and any grant clears the counter. A packet never
+       holds two output lanes (assertion).
+     - Allocator unit test of the coincidence; assertion in every simulation
+   * - R11
+     - Medium
+     - Egress backpressure holds an adaptive head routed to port 0 past the
+       threshold. It is recovered, finds no escape entry for its own address
+       and is ejected at its own destination.
+     - Destination-is-self is checked first on every lane, and a head routed to
+       port 0 never counts as blocked.
+     - Egress backpressure test with a low threshold
+   * - R12
+     - Medium
+     - The credit loop of 2L + 6 cycles lets one escape lane reach only 56 to
+       71 percent of the link and the control lane one flit per round trip.
+     - None: both depths are the specification's. The rates are documented.
+     - Not measured yet
+   * - R13
+     - Medium
+     - A head sitting in the output register when its link drops is lost,
+       though none of it crossed the link.
+     - None: the output register drives the link, so this is a flit in flight.
+       The packet counts as truncated by the fault.
+     - Not built yet (link-fault handling)
+   * - C1
+     - High
+     - Two nodes each send a nine-beat packet to the other and pause after the
+       header beat until an operand packet arrives. Cut-through ingress
+       forwards both heads, each takes the other node's local adaptive lane
+       until its tail, and the operand packets need those lanes. Heads routed
+       to port 0 never count as blocked, so the deadlock is permanent.
+     - A packet from port 0 requests an output only once its tail is in the
+       local input buffer, which holds a whole packet.
+     - Input port unit test (port 0 waits for the tail)
+   * - C2
+     - High
+     - The two ends of a link see ``link_up`` rise some cycles apart. The early
+       end advertises its credits while the late end still ignores them, so
+       they are lost and the link stays up with no credit.
+     - The specification bounds the skew at 8 cycles. A port listens only after
+       ``link_up`` has been high for 32 cycles and sends 16 cycles later, so
+       the far end is always listening first, and stale traffic from before a
+       drop is never counted.
+     - Link skew network test
+   * - C3
+     - High
+     - After a router reset in mid-packet the user keeps the next beat valid,
+       and ingress takes payload as a header. On egress, a user holding part of
+       a packet joins it to the next one.
+     - TUSER carries a first-beat bit in both directions. Ingress drops beats
+       until one has it, and on egress it tells the user to drop an unfinished
+       packet.
+     - Local interface unit test (missing first bit, reset in mid-packet)
+   * - C4
+     - High
+     - Nothing tells the link layer that a router is in reset or not yet
+       enabled, so a neighbour keeps sending into it, and credits are either
+       never advertised or doubled at enable.
+     - ``net_ready_o`` is low from reset until the router is enabled, and the
+       link layer must hold ``link_up`` low at both ends while it is low.
+     - Network reset test
+   * - C5
+     - Medium
+     - A user with a finite reinjection buffer stops accepting egress while it
+       waits for ingress, and the head in front of the local input buffer waits
+       for egress.
+     - The specification requires the user to accept egress regardless of
+       ingress. The worst-case reinjection storage and the exemption of
+       reinjected packets from throttling belong to reinjection, which is not
+       built yet.
+     - Not built yet

@@ -1,0 +1,556 @@
+Kolwezi-RTR interface specification
+====================================
+
+Kolwezi-RTR is a seven-port wormhole router for a 3D torus of up to 16 x 16 x 16
+nodes. Six network ports face link-layer controllers, and port 0 faces the local
+node through AXI4-Stream. Each network port carries an adaptive virtual channel,
+an escape virtual channel and a one-slot control lane, all with credit flow
+control. This page gives everything that is visible at the ports and registers.
+Unit internals are in ``doc/microarchitecture.rst``.
+
+The routing algorithm is Detour-UD, from "Dynamic Fault-Tolerance of an Adaptive
+Router for Parallel Computers", section 3. Packets route minimal and fully
+adaptive outside fault regions, follow a detour table inside them, and recover
+onto the escape lane with up*/down* tables when a head is blocked too long.
+
+Parameters
+----------
+
+The router has one configuration parameter ``Cfg`` of type ``kz_pkg::kz_cfg_t``
+and takes its bundles as type parameters. The defaults are the specification's
+sizes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Default
+     - Meaning
+   * - ``AdaptiveDepth``
+     - 16
+     - adaptive lane buffer per input port, in flits
+   * - ``EscapeDepth``
+     - 10
+     - escape lane buffer per input port
+   * - ``ControlDepth``
+     - 1
+     - control lane buffer per input port
+   * - ``EgressAdaptiveDepth``, ``EgressEscapeDepth``, ``EgressControlDepth``
+     - 16, 10, 1
+     - egress buffers toward the local node
+   * - ``LinkHoldCycles``
+     - 32
+     - cycles a port stays deaf after ``link_up`` was last low
+   * - ``LinkSettleCycles``
+     - 16
+     - further cycles before the port sends flits or credits
+   * - ``DetourTable``
+     - 1
+     - 0 removes the detour table (12-bit entries, region flag ignored)
+   * - ``ControlRelay``
+     - 1
+     - 0 removes the hardware control relay
+
+The two build options also follow the macros ``KZ_DETOUR_TABLE`` and
+``KZ_CONTROL_RELAY`` when ``Cfg`` is left at its default. Lint and test run on
+the full build and on each reduced one.
+
+Ports
+-----
+
+Everything runs on ``clk_i``. ``rst_ni`` is an asynchronous, active-low reset.
+Network ports are numbered 1 to 6 in the order X+, X-, Y+, Y-, Z+, Z-. Array
+index ``i`` of the ``net_*`` ports is network port ``i+1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - logic
+     - clock, 533 MHz target
+   * - ``rst_ni``
+     - in
+     - logic
+     - asynchronous reset, active low
+   * - ``net_flit_i[6]``
+     - in
+     - ``flit_t``
+     - flit from the link layer
+   * - ``net_credit_o[6]``
+     - out
+     - ``credit_t``
+     - credit pulses to the upstream router, one wire per lane
+   * - ``net_flit_o[6]``
+     - out
+     - ``flit_t``
+     - flit to the link layer, from a register
+   * - ``net_credit_i[6]``
+     - in
+     - ``credit_t``
+     - credit pulses from the downstream router
+   * - ``net_link_up_i[6]``
+     - in
+     - logic
+     - the link layer's link state
+   * - ``net_ready_o[6]``
+     - out
+     - logic
+     - the router is out of reset and enabled
+   * - ``ingress_req_i`` / ``ingress_rsp_o``
+     - in / out
+     - ``axis_in_req_t`` / ``axis_rsp_t``
+     - AXI4-Stream slave from the local node
+   * - ``egress_req_o`` / ``egress_rsp_i``
+     - out / in
+     - ``axis_out_req_t`` / ``axis_rsp_t``
+     - AXI4-Stream master to the local node
+   * - ``apb_req_i`` / ``apb_rsp_o``
+     - in / out
+     - ``apb_req_t`` / ``apb_rsp_t``
+     - APB4 slave, 12-bit byte address, 32-bit data
+   * - ``irq_o``
+     - out
+     - logic
+     - interrupt, held low in this release
+
+Flits
+-----
+
+A flit (``kz_flit_t``) has these fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``valid``
+     - 1
+     - the flit is present in this cycle
+   * - ``lane``
+     - 2
+     - 0 adaptive, 1 escape, 2 control
+   * - ``head``
+     - 1
+     - first flit of a packet
+   * - ``tail``
+     - 1
+     - last flit of a packet (a one-flit packet has both)
+   * - ``poison``
+     - 1
+     - the packet was cut short and must be discarded at its destination
+   * - ``data``
+     - 128
+     - header and payload on a head flit, payload otherwise
+
+A packet is 1 to 9 flits on one lane. The head flit carries the header in data
+bits 47:0 and payload above it. The router rewrites only the hop count, the
+phase, the epoch and the ejection cause, and never touches payload or body flits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 11:0
+     - ``dest``
+     - destination node, x in 3:0, y in 7:4, z in 11:8
+   * - 23:12
+     - ``src``
+     - source node, filled in at injection
+   * - 31:24
+     - ``hops``
+     - network links taken so far
+   * - 32
+     - ``phase``
+     - set once an escape packet has taken a down link
+   * - 36:33
+     - ``epoch``
+     - table epoch the packet is stamped with
+   * - 37
+     - ``control``
+     - control message
+   * - 38
+     - ``neighbour``
+     - control message for the next router only
+   * - 39
+     - ``reinject``
+     - the packet was reinjected by its sender after an ejection
+   * - 41:40
+     - ``eject_cause``
+     - why the packet was ejected (0 none, 1 lost escape path, 2 escape timeout)
+   * - 47:42
+     - reserved
+     - written as 0 at injection and carried unchanged
+
+Credits and link state
+----------------------
+
+Each input lane returns one credit pulse for each buffer slot it frees, and an
+output port sends a flit only while it holds a credit for that lane. The
+downstream buffer depths are 16 adaptive, 10 escape and 1 control flits per
+network port. The credit round trip is about 2L + 6 cycles for a link latency of
+L, so with L from 4 to 6 the adaptive lane runs at full rate, one escape lane
+reaches 10/18 to 10/14 of the link and the control lane one flit per round trip.
+
+The link layer raises and drops ``link_up`` at both ends. The two ends may see a
+change up to 8 cycles apart (the specification's maximum skew), and every drop
+must be seen at both ends. The link layer holds ``link_up`` low at both ends
+while either end's ``net_ready_o`` is low. Flits and credits in flight when a link
+drops are lost.
+
+A port ignores flits and credits on its link until ``link_up`` has been high for
+more than ``LinkHoldCycles`` cycles without a break, and it sends flits and
+credits only ``LinkSettleCycles`` cycles after that. With the defaults, a link
+whose ``link_up`` is first high in cycle 0 receives from cycle 33 and sends from
+cycle 49. A low ``link_up`` or enable stops both from the next cycle. The
+hold outlasts the skew plus the link latency, so stale traffic from before a
+drop is never counted, and the settle time outlasts the skew, so the far end is
+always listening before our first credit arrives.
+
+When the port starts sending, each input lane advertises its free slots as
+credit pulses, one per cycle and lane. The output port counts credits from zero
+after each rise and zeroes its counters when the link drops.
+
+An input flit is discarded and counted as a link protocol error when it is a body
+or tail flit with no open packet on its lane, or a head while a packet is open on
+its lane (the credit of either is returned), or when its lane is full (no credit
+is returned, because the sender had none).
+
+Routing
+-------
+
+Route compute gives each head a set of candidate (output port, lane) pairs. The
+allocator picks one at the last moment, among live outputs, preferring the one
+with the most credits.
+
+1. A head whose destination is this node goes to port 0 on the lane it arrived
+   on. This is checked first on every lane, and such a head is never counted as
+   blocked, because an ejection port cannot be part of a deadlock.
+2. An adaptive head whose hop count has reached the hop budget is recovered onto
+   the escape lane (below). A budget of 0 disables this.
+3. An adaptive head at a router inside a fault region (the current bank's
+   region flag) takes the detour mask of the current bank's entry for its
+   destination, masked by live links, on the adaptive lane. An empty set leaves
+   it waiting for the deadlock detector.
+4. Any other adaptive head takes every minimal direction in each dimension on the
+   adaptive lane, both directions when the offset is exactly k/2. A dimension
+   with radix 1 is absent.
+5. An escape or control head takes the up*/down* entry of the live bank whose
+   epoch equals its stamp. In the up phase the up and down masks are legal, in
+   the down phase only the down mask. Taking a port of the down mask sets the
+   phase bit as the head leaves. The packet keeps its lane.
+
+Recovery routes an adaptive head with the current bank's up*/down* entry on the
+escape lane, in the up phase. The bank and epoch read are kept with the packet,
+so the epoch stamp and the phase come from the same bank even if a commit lands
+before the head leaves. The packet stays on escape lanes to its destination.
+
+A head that goes through a table lookup whose destination is marked in the
+dead-node bitmap is discarded at the input port, one flit per cycle, and counted.
+An escape head with no legal live output, or whose epoch matches no live bank, or
+a recovering head with no current bank, is ejected to port 0 with the lost escape
+path cause, and counted as an ejection.
+
+The header is rewritten as a head leaves on a network port. The hop count is
+incremented, the phase bit is set when the port was in the down mask, and the
+epoch is replaced by the route's epoch for packets routed by a table on the
+escape or control lane.
+
+Deadlock detection
+------------------
+
+Each adaptive input lane has a blocked counter. It counts the cycles in which its
+front packet's head has a route, is not routed to port 0, and gets no switch
+grant. Any grant and any new front packet clear it. When it has reached the
+threshold and the head gets no grant in that cycle, the head is recovered, any
+output lane it had been allocated is released, and the counter clears. A head
+never leaves on one lane while its packet is recovered onto another. A threshold
+of 0 disables recovery.
+
+Allocation and ordering
+-----------------------
+
+Each input port sends at most one flit per cycle, and each output port accepts at
+most one. Control flits win over escape flits, which win over adaptive flits, but
+an adaptive request that keeps losing is granted at least once every 16 cycles.
+An output lane belongs to one packet from its head's allocation until its tail's
+switch grant, so flits of two packets never interleave on one lane, and packets
+that take the same output lane leave in the order they were allocated. Packets on
+different lanes or outputs have no ordering.
+
+Latency and throughput
+----------------------
+
+A head arriving on an input port's pins in cycle 0 is on the output pins in cycle
+4 outside a fault region and in cycle 5 when it needs a table lookup, with no
+contention. Body flits follow at one flit per cycle. Back-to-back packets on one
+lane, one-flit packets included, move at one flit per cycle.
+
+The two table banks each serve one lookup per cycle. A router inside a fault
+region whose traffic is made only of one-flit packets saturates near 0.25
+flits/node/cycle, which is a documented limit.
+
+Local interface
+---------------
+
+Ingress (AXI4-Stream slave, TDATA 128 bits, TLAST, TUSER) writes into the local
+input port's adaptive lane, cut-through, with the same credit rule as a link.
+TREADY is low while the router is in reset or disabled and while no credit is
+held. TUSER has two bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - TUSER bit
+     - Name
+     - Meaning
+   * - 1
+     - ``first``
+     - first beat of a packet
+   * - 0
+     - ``reinject``
+     - the packet is being sent again after an ejection
+
+The router fills in the header of each new packet. The source is this node
+unless ``reinject`` is set, in which case the sender's source field is kept. The
+hop count, phase, ejection cause and the neighbour and control bits are cleared,
+the epoch is the current bank's epoch, and ``reinject`` is copied from TUSER.
+
+A packet is dropped at ingress, all its beats accepted up to TLAST, when its
+destination has a coordinate at or above that dimension's radix (bad injection)
+or is marked dead (dead destination). A ninth beat without TLAST is written as a
+poisoned tail and the rest of the packet is dropped (bad injection). Beats
+without ``first`` outside a packet are dropped up to TLAST and counted once as a
+bad injection, so the remainder of a packet interrupted by a router reset is
+discarded. A ``first`` beat while a packet is open closes the open packet with a
+poisoned tail before it starts the new one, and counts a bad injection.
+
+A packet from port 0 requests an output only once its tail is in the local input
+buffer, so a sender that pauses in mid-packet holds nothing outside its own node.
+
+Egress (AXI4-Stream master) is store-and-forward per lane. A packet is presented
+only when its tail is buffered, and then streams without a gap caused by the
+network. Packets of different lanes are presented whole, round-robin. A poisoned
+packet is discarded inside the router and counted. TDATA carries the flit data
+including the rewritten header. TUSER has five bits. ``first`` is set on the
+first beat only, and the other fields are held on every beat of the packet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - TUSER bits
+     - Name
+     - Meaning
+   * - 4
+     - ``first``
+     - first beat of a packet; a user holding an unfinished packet drops it
+   * - 3
+     - ``reinject``
+     - the packet was ejected here for reinjection (its destination is another node)
+   * - 2:1
+     - ``cause``
+     - ejection cause from the header
+   * - 0
+     - ``control``
+     - the packet arrived on the control lane
+
+The local node must accept egress traffic regardless of its own ingress progress.
+A user that reinjects ejected packets must keep storage for them that does not
+depend on ingress. The worst-case amount is part of the reinjection work that is
+not built in this release.
+
+Registers
+---------
+
+The APB4 slave decodes a 12-bit byte address. Every access takes two cycles
+except bank commands and the table and bitmap data ports, which add wait states.
+PSTRB and PPROT are ignored, so every write stores a whole word. PSLVERR is set for an
+unmapped address, an illegal field value and a refused table or bank operation,
+and such a write changes nothing. PREADY is low while the router is in reset, and
+an access whose setup phase is in the first cycle after reset completes normally.
+A counted event shows in a counter read whose access phase is at least three
+cycles later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4B5A0100
+     - block identifier
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] enable
+   * - 0x008
+     - ``NODE``
+     - RW
+     - 0
+     - [3:0] x, [7:4] y, [11:8] z of this node
+   * - 0x00C
+     - ``RADIX``
+     - RW
+     - 0x101010
+     - [4:0] kx, [12:8] ky, [20:16] kz, each 1 to 16
+   * - 0x010
+     - ``THRESHOLD``
+     - RW
+     - 128
+     - [11:0] blocked-head threshold in cycles, 0 disables recovery
+   * - 0x014
+     - ``HOP_BUDGET``
+     - RW
+     - 64
+     - [7:0] hop budget, 0 disables it
+   * - 0x020
+     - ``BANK_CMD``
+     - WO
+     - 
+     - [1:0] command (1 arm, 2 commit, 3 retire), [4] bank, [11:8] epoch, [12] region
+   * - 0x024
+     - ``BANK_STATUS``
+     - RO
+     - 0
+     - bank 0 state [1:0], epoch [7:4], region [8]; bank 1 at [17:16], [23:20], [24]
+   * - 0x030
+     - ``TABLE_ADDR``
+     - RW
+     - 0
+     - [11:0] entry index (destination node), [16] bank
+   * - 0x034
+     - ``TABLE_DATA``
+     - RW
+     - 
+     - [17:12] detour, [11:6] up, [5:0] down
+   * - 0x038
+     - ``BITMAP_ADDR``
+     - RW
+     - 0
+     - [6:0] bitmap word
+   * - 0x03C
+     - ``BITMAP_DATA``
+     - RW
+     - 0
+     - bit i marks node 32 x word + i dead
+   * - 0x040
+     - ``LINK_STATUS``
+     - RO
+     - 0
+     - [5:0] ``link_up`` per network port, [13:8] port sending
+   * - 0x080
+     - ``CNT_DEAD_DEST``
+     - RC
+     - 0
+     - packets discarded for a dead destination (input ports and ingress)
+   * - 0x084
+     - ``CNT_BAD_INJECT``
+     - RC
+     - 0
+     - packets dropped or cut at ingress
+   * - 0x088
+     - ``CNT_POISON``
+     - RC
+     - 0
+     - poisoned packets discarded at egress
+   * - 0x08C
+     - ``CNT_RECOVER_BLOCKED``
+     - RC
+     - 0
+     - recoveries after the blocked-head threshold
+   * - 0x090
+     - ``CNT_RECOVER_HOPS``
+     - RC
+     - 0
+     - recoveries after the hop budget
+   * - 0x094
+     - ``CNT_EJECT``
+     - RC
+     - 0
+     - packets ejected for reinjection
+   * - 0x098
+     - ``CNT_LINK_ERROR``
+     - RC
+     - 0
+     - link protocol errors
+
+In the masks of a table entry, bit i stands for network port i+1. Counters are 32
+bits, saturate, and clear on any write. An event that arrives in the cycles of
+a clearing write may be lost with the old count. Bank states are 0 free, 1 loaded, 2
+current and 3 draining.
+
+Writing ``TABLE_DATA`` stores the entry at (bank, index) of ``TABLE_ADDR`` and
+then increments the index, wrapping at 4,095. The bank must be free, otherwise
+the write fails with PSLVERR and the index stays. Reading ``TABLE_DATA`` returns
+the entry at (bank, index) of any bank and leaves the index. In the build without
+the detour table bits 17:12 are ignored and read as 0. After a reset the banks
+hold unknown data, so firmware must load every entry it needs before the first
+arm of each bank. Writing ``BITMAP_DATA`` stores the word and increments the word
+index, wrapping at 127. The bitmap is all clear after reset and can be written at
+any time.
+
+Tables and epochs
+-----------------
+
+Each bank has a state, a 4-bit epoch and a region flag. Firmware writes tables
+only into a free bank, then arms it with an epoch, and commits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Allowed when
+     - Effect
+   * - Arm (bank, epoch, region)
+     - the bank is free and the other bank is free or has another epoch
+     - the bank becomes loaded with that epoch and region flag; escape packets
+       stamped with the epoch may use it from the next cycle
+   * - Commit (bank)
+     - a bank is loaded
+     - the loaded bank becomes current and the current bank, if any, becomes
+       draining; with both banks loaded, the bank field names the one
+   * - Retire
+     - not in this release
+     - refused with PSLVERR
+
+A refused command changes nothing. A commit is a register update, so no port
+stalls for it. Packets injected after a commit carry the new epoch, and adaptive
+packets may carry any epoch. An escape packet is routed only by the live bank of
+its own epoch.
+
+Enable and reset
+----------------
+
+While ``CTRL.enable`` is low the router sends nothing, advertises no credits,
+holds TREADY low and drives ``net_ready_o`` low, so the link layer keeps every
+link down. Setting enable starts each link's hold and settle timing. Firmware
+configures the node, radices, thresholds, bitmap and tables before it sets
+enable.
+
+A reset of the router loses everything it holds. Its ``net_ready_o`` outputs
+drop, so the link layer takes its links down at both ends and the neighbours
+count the lost traffic. After reset the router refuses AXI-Stream traffic and
+advertises no credits until firmware has configured and enabled it.
+
+Not in this release
+-------------------
+
+Link-fault handling inside the router (a poisoned tail synthesized when a link
+drops mid-packet, output drain, and re-routing of heads allocated to a link that
+drops), retire with the drain counters, control messages with the mailbox and the
+relay, injection throttling during an epoch change, the escape timeout during an
+epoch change, the event FIFO and the interrupt are not built yet. The known-issues
+list in the README tracks them.

@@ -1,0 +1,739 @@
+Kolwezi-RTR microarchitecture
+=============================
+
+Kolwezi-RTR is an input-queued wormhole router with seven input ports, one
+shared table-lookup pipeline, a separable allocator, a crossbar and seven output
+ports. Each input port buffers its three lanes in flops and keeps a record per
+buffered packet, which holds the packet's route once it is computed. The
+allocator sees only registered state: the front flit of every input lane, the
+output credit counters and its own ownership flags. Its grants go back to the
+input ports in the same cycle, and its crossbar setting is registered for the
+next one. The tables sit in two single-port RAMs that the lookup pipeline shares
+with the reconfiguration controller. Everything runs on one clock with one
+asynchronous active-low reset.
+
+This page describes how the RTL is built. Ports, flit and header formats, the
+register map and the routing rules as seen from outside are in the Kolwezi-RTR
+interface specification, and are not repeated here.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 48
+
+   * - Module
+     - File
+     - Job
+   * - ``kz_router``
+     - ``rtl/top/kz_router.sv``
+     - top level, wiring, link state of port 0 (the enable bit)
+   * - ``kz_input_port`` (x7)
+     - ``rtl/input/kz_input_port.sv``
+     - three lanes, route compute, lookup handshake, credit return, events
+   * - ``kz_input_lane`` (x3 per port)
+     - ``rtl/input/kz_input_lane.sv``
+     - flit FIFO, packet records, front register, pending credits
+   * - ``kz_route_minimal`` (x7)
+     - ``rtl/input/kz_route_minimal.sv``
+     - minimal torus directions from the programmed radices
+   * - ``kz_route_lookup``
+     - ``rtl/route/kz_route_lookup.sv``
+     - bank choice, one round-robin grant per bank, entry decode into a route
+   * - ``kz_route_table``
+     - ``rtl/route/kz_route_table.sv``
+     - two table banks and the dead-node bitmap
+   * - ``kz_ram_1p``
+     - ``rtl/common/kz_ram_1p.sv``
+     - one-port RAM, behavioural model or the ASAP7 macro
+   * - ``kz_reconfig_ctrl``
+     - ``rtl/reconfig/kz_reconfig_ctrl.sv``
+     - bank states and epochs, table and bitmap access for the registers
+   * - ``kz_allocator``
+     - ``rtl/alloc/kz_allocator.sv``
+     - wrapper of the three allocation units below
+   * - ``kz_vc_alloc``
+     - ``rtl/alloc/kz_vc_alloc.sv``
+     - output pick, output VC allocation and ownership
+   * - ``kz_sw_alloc``
+     - ``rtl/alloc/kz_sw_alloc.sv``
+     - switch allocation, lane priority and fairness, crossbar setting
+   * - ``kz_deadlock_detector``
+     - ``rtl/alloc/kz_deadlock_detector.sv``
+     - blocked-head counters of the adaptive input lanes
+   * - ``kz_crossbar``
+     - ``rtl/xbar/kz_crossbar.sv``
+     - 7x7 data switch with header rewrite
+   * - ``kz_output_port`` (x7)
+     - ``rtl/xbar/kz_output_port.sv``
+     - output register and credit counters
+   * - ``kz_link_monitor`` (x6)
+     - ``rtl/link/kz_link_monitor.sv``
+     - hold and settle timing of one link
+   * - ``kz_local_if``
+     - ``rtl/local/kz_local_if.sv``
+     - wrapper of ingress and egress
+   * - ``kz_local_ingress``
+     - ``rtl/local/kz_local_ingress.sv``
+     - AXI4-Stream slave into the adaptive lane of port 0
+   * - ``kz_local_egress``
+     - ``rtl/local/kz_local_egress.sv``
+     - per-lane egress buffers and the AXI4-Stream master
+   * - ``kz_regs``
+     - ``rtl/regs/kz_regs.sv``
+     - APB4 slave, configuration, event counters
+   * - ``kz_fifo``, ``kz_rr_arbiter``
+     - ``rtl/common/``
+     - flop FIFO and round-robin arbiter
+   * - ``kz_pkg``
+     - ``rtl/pkg/kz_pkg.sv``
+     - types, configuration, register addresses
+
+The file list is ``rtl/kz_router.f``. The two reduced builds are selected with
+``Cfg.DetourTable`` and ``Cfg.ControlRelay`` (or the macros ``KZ_DETOUR_TABLE``
+and ``KZ_CONTROL_RELAY``). Without the detour table the entries are 12 bits
+wide and the region flag is forced to 0. ``ControlRelay`` is not used by any
+unit yet, because the control relay is not built yet.
+
+Pipeline
+--------
+
+A head flit that reaches an input port's pins in cycle 0 goes through the
+following stages when nothing else competes for them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Cycle
+     - Head outside a fault region
+     - Head that needs a table
+   * - 0
+     - flit written into its lane FIFO, header copied into a new packet record
+       and into the route-compute register
+     - same
+   * - 1
+     - ``kz_route_minimal`` on the registered header, route written into the
+       record and the front register at the end of the cycle
+     - lookup request, bank choice, round-robin grant per bank, RAM read
+   * - 2
+     - output pick, VC allocation and speculative switch allocation, grant and
+       credit take, crossbar setting registered
+     - RAM data decoded into a route, written into the record and the front
+       register
+   * - 3
+     - FIFO read from the registered grant, crossbar, header rewrite, output
+       register
+     - allocation
+   * - 4
+     - flit on the output pins
+     - FIFO read, crossbar, output register
+   * - 5
+     -
+     - flit on the output pins
+
+A table is needed by escape and control heads, by adaptive heads while the
+current bank has its region flag set, and by adaptive heads that have used their
+hop budget. The zero-load latency is therefore 4 cycles per hop outside a fault
+region and 5 inside, link excluded.
+
+As an example, take a one-flit adaptive packet for node x=1, y=0, z=0 that
+arrives on port X- of node 0 in a torus with radix 4 in X. In cycle 0 the lane accepts the flit, and
+because the port's route-compute register is free, the header goes straight
+into it. In cycle 1 ``kz_route_minimal`` finds an X offset of 1 in a ring of 4,
+so the only candidate is X+, and the route is stored. In cycle 2 the front
+register shows a routed head. The allocator picks X+, whose adaptive VC is free
+and has credits, and grants the VC and the switch in the same cycle. The grant
+is a one-flit packet's tail as well, so the output VC is never marked busy, and
+one credit of X+ adaptive is taken. In cycle 3 the input lane pops the flit, the
+crossbar increments its hop count, and the flit enters the output register of
+X+, which drives it on the link in cycle 4.
+
+Body flits need only switch allocation, because their input lane already holds
+the output VC, and stream at one flit per cycle behind the head. An output VC is
+freed at the end of the cycle in which its tail wins the switch, and the next
+packet in the same input lane has had its route computed while the previous one
+was buffered. Back-to-back packets on one lane, one-flit packets included,
+therefore leave at one flit per cycle.
+
+The local port adds two stages at each end. An AXI4-Stream beat accepted in
+cycle *a* is checked in cycle *a*\ +1 and reaches port 0's input in cycle
+*a*\ +2. A one-flit packet in port 0's output register in cycle *t* is shown on
+the egress stream in cycle *t*\ +2. A packet that a node sends to itself
+therefore shows on egress 8 cycles after its beat was accepted.
+
+Signals between units
+---------------------
+
+Every bundle is a packed struct of ``kz_pkg``. The table gives its source, its
+sink and the cycle in which it is valid, counted as in the pipeline table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 28 52
+
+   * - Struct
+     - From, to
+     - Timing
+   * - ``kz_flit_t``
+     - link or ingress to input port
+     - written into the lane FIFO at the end of the cycle it is valid (cycle 0)
+   * - ``kz_flit_t``
+     - input port to crossbar (``xbar_flit_o``)
+     - combinational FIFO read in the cycle after a grant (cycle 3)
+   * - ``kz_flit_t``
+     - crossbar to output port
+     - combinational in cycle 3, registered into the output register
+   * - ``kz_credit_t``
+     - input port to the upstream output port
+     - one pulse per lane and cycle, from a pending counter gated by
+       ``tx_live``
+   * - ``kz_lookup_req_t``
+     - input port to ``kz_route_lookup``
+     - combinational from registers in cycle 1, granted (``lookup_gnt``) in the
+       same cycle
+   * - ``kz_lookup_rsp_t``
+     - ``kz_route_lookup`` to input port
+     - cycle 2, combinational from the lookup pipeline register, the RAM output
+       and the bitmap, stored at the end of cycle 2
+   * - ``kz_route_t``
+     - inside the response, the packet record and the front
+     - stored per packet from route compute until the tail leaves
+   * - ``kz_vc_front_t``
+     - input lane to allocator
+     - a register per lane, never combinational from this cycle's grant
+   * - ``grant``, ``recover``
+     - allocator to input port
+     - combinational in the allocation cycle (cycle 2)
+   * - ``credit_take``
+     - allocator to output port
+     - combinational in cycle 2, counted at its end
+   * - ``kz_credit_state_t``
+     - output port to allocator
+     - the credit counters, registered
+   * - ``kz_xbar_sel_t``
+     - allocator to crossbar
+     - registered at the end of cycle 2, used in cycle 3
+   * - ``kz_node_cfg_t``
+     - ``kz_regs`` to all units
+     - registers
+   * - ``kz_bank_t``, region, current epoch
+     - ``kz_reconfig_ctrl`` to lookup, input ports, ingress, registers
+     - registered, updated the cycle after a bank command
+   * - ``kz_cfg_req_t``, ``kz_cfg_rsp_t``
+     - ``kz_regs`` to ``kz_reconfig_ctrl`` and back
+     - one-cycle pulses, both from registers
+   * - ``kz_port_events_t``, ``kz_local_events_t``
+     - input ports, ingress and egress to ``kz_regs``
+     - one-cycle pulses from registers
+
+The route of a packet (``kz_route_t``) has these fields.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Field
+     - Meaning
+   * - ``ports``
+     - candidate outputs (bit 0 is the local port)
+   * - ``down``
+     - candidates taken from the down mask, which set the phase bit on leaving
+   * - ``lane``
+     - output lane
+   * - ``discard``
+     - dead destination, drop the packet at the input
+   * - ``eject``
+     - lost escape path, the packet goes to port 0 with the cause written
+   * - ``to_local``
+     - the packet goes to port 0 and is never counted as blocked
+   * - ``stamp``, ``bank``, ``epoch``
+     - a table routed the packet, and which bank and epoch were read
+
+Input port
+----------
+
+Lanes and packet records
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+An input port has three ``kz_input_lane`` instances of depth 16 (adaptive), 10
+(escape) and 1 (control). A flit is written when it is valid, ``rx_live`` is
+high and its lane passes the framing check. The lane keeps the flits in a
+``kz_fifo`` and a copy of their head and tail bits in a separate array, which
+lets it build the next front without reading the data array.
+
+Every accepted head opens a packet record in a ring as deep as the lane. The
+record holds the fields route compute needs (destination, hops, phase, epoch),
+the route, a routed flag and a complete flag, which is set when the packet's
+tail is in the FIFO. The front packet pointer advances when a tail is granted or
+dropped.
+
+The lane checks each flit against its open-packet flag. A body or tail flit
+with no open packet and a head while a packet is open are discarded and their
+credit is returned. A flit for a full lane is discarded without a credit,
+because its sender had none. A flit with the unused lane code 3 is discarded
+without a credit. All of these pulse ``link_error``.
+
+Front register
+~~~~~~~~~~~~~~
+
+``front_o`` is a register. The lane computes two candidate values each cycle,
+one for the case that the front flit stays and one for the case that it leaves,
+from registered state and this cycle's writes, route results and recovery. The
+grant from the allocator arrives late in the cycle and only selects between the
+two. When the front flit is a tail, the leaving view shows the next packet's
+record, which is how the next head appears routed in the cycle after its
+predecessor's tail is granted.
+
+A granted flit is popped in the next cycle (from ``grant_q``) and driven on
+``xbar_flit_o`` with its lane, framing and data unchanged. A packet whose route
+has ``discard`` set is never shown. Once it is the front packet, the lane drops
+its flits one per cycle as they are present, in cycles without a registered
+grant, and returns their credits. On port 0 a head is shown only once its
+packet is complete, so a sender that pauses mid-packet holds nothing outside its
+own node.
+
+Route compute
+~~~~~~~~~~~~~
+
+Each port routes one head per cycle, oldest first. Heads waiting for route
+compute are queued as (lane, record) pairs in an order FIFO of 27 entries, and
+the oldest is copied, with its header fields, into a candidate register. A head
+that arrives while the candidate register is free and the queue is empty goes
+straight from the pins into the register, which gives the one-cycle route
+compute of the pipeline table. The candidate is decided in this order:
+
+1. A head for this node goes to port 0 on its arrival lane with ``to_local``
+   set, without a lookup.
+2. An adaptive head with ``hops >= hop_budget`` (budget not 0) asks for
+   ``LookupRecover``.
+3. An adaptive head asks for ``LookupDetour`` while the region flag is set.
+4. Any other adaptive head takes every minimal port on the adaptive lane,
+   without a lookup.
+5. An escape or control head asks for ``LookupEscape`` with its epoch and phase.
+
+A routed result is written into the record at the end of the cycle. A lookup
+frees the candidate register when it is granted, so a port can issue a lookup
+every cycle. The granted request is remembered in ``flight_q``, which steers the
+response of the next cycle into the right record and raises the
+``recover_hops``, ``recover_blocked``, ``dead_dest`` and ``eject`` events.
+
+A head taken by the deadlock detector (``recover_i``) has its record marked
+unrouted, and a recovery register requests ``LookupRecover`` for it. This
+request has priority over the candidate, so a recovered head is routed again two
+cycles after it was taken and can allocate in the third.
+
+``kz_route_minimal`` works per dimension. The ring offset is the coordinate
+difference, plus the radix when the difference is negative. The plus direction
+is taken when twice the offset is at most the radix, the minus direction when
+it is at least the radix, and both at exactly half an even ring. A dimension
+with radix 1 gives no ports. There is no divide.
+
+Credit return
+~~~~~~~~~~~~~
+
+Each lane has a pending-credit counter. It is zero while ``tx_live`` is low, is
+loaded with the lane's free slots in the cycle ``tx_live`` rises, and afterwards
+adds one for every popped or dropped flit and every discarded flit whose credit
+is owed. The lane sends one pulse per cycle while the counter is not zero.
+
+Route lookup
+------------
+
+``kz_route_lookup`` serves the seven ports with one pipeline per bank. In cycle
+1 each request chooses its bank. Detour and recovery requests read the current
+bank, and escape requests read the live bank (state not free) whose epoch equals
+the request's. Should both live banks carry that epoch, the current one is read,
+although the arm rule of the reconfiguration controller keeps this from
+happening. One ``kz_rr_arbiter`` per bank grants one port, and its winner's
+address (destination bits 11:1) goes to the RAM in the same cycle. A bank whose
+port the reconfiguration controller uses in that cycle (``bank_busy_i``) grants
+nothing, and its requesters retry.
+
+A request with no bank to read is granted at once without a RAM read and
+answered in cycle 2 with a fixed route. An escape request whose epoch matches no
+live bank, and a recovery with no current bank, are ejected as a lost escape
+path. A detour request with no current bank gets an empty route and waits for
+the deadlock detector.
+
+In cycle 2 the read word's half is selected by destination bit 0, the dead-node
+bit of the destination is read from the bitmap, and the route is formed from
+the live links (``tx_live`` of the network ports).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Kind
+     - Route
+   * - Detour
+     - ``ports`` = detour mask and live links, adaptive lane, no stamp. An empty
+       set stays empty. A dead destination sets ``discard``.
+   * - Escape
+     - legal = down mask in phase 1, up or down mask in phase 0, and live links.
+       ``ports`` = legal, ``down`` = legal and down mask, lane of the request,
+       stamp with the bank and its epoch. A dead destination sets ``discard``.
+       No legal port gives ``eject`` and ``to_local`` on port 0.
+   * - Recover
+     - as escape in phase 0 on the current bank, on the escape lane
+
+The bank and epoch stored with the route are those of the bank at grant time.
+A commit that lands before the head leaves therefore changes neither its stamp
+nor the meaning of its phase.
+
+Table banks and RAM
+-------------------
+
+``kz_route_table`` holds two banks, each one ``kz_ram_1p`` of 2,048 words. A
+word holds two entries, the entry of index *i* sits in word *i*/2, in the upper
+half when *i* is odd. An entry is {detour, up, down} with six bits each, so a
+word is 36 bits (24 bits in the build without the detour table). The
+reconfiguration controller and the lookup pipeline share each RAM through a
+mux in which the controller wins, and the lookup pipeline never asks while the
+controller holds the bank.
+
+``kz_ram_1p`` is a one-port RAM with a one-cycle synchronous read. In
+simulation it is a behavioural model whose output becomes unknown in a cycle
+without a read, as the macro's does, so a consumer that samples it at the wrong
+time shows up as X. Synthesis defines ``KZ_ASAP7_MACROS``, and the wrapper then
+instantiates ``fakeram7_2048x39`` for a 2,048-word RAM up to 39 bits wide. The
+spare columns are written with zeros and never read. Any other size stops
+elaboration with an error, because there is no macro for it.
+
+The macro has no write mask, so a single-entry write is a read-modify-write of
+its word, done by the reconfiguration controller. A bank being written must be
+free, so the lookup pipeline never reads a word in the middle of its update.
+
+The dead-node bitmap is 128 words of 32 bits in flops, reset to all live. Bit
+*i* of word *w* marks node 32\ *w* + *i*. It has three read ports, one per bank
+for the lookup pipeline and one for ingress, and one write port for the
+controller.
+
+Reconfiguration controller
+--------------------------
+
+``kz_reconfig_ctrl`` holds the state, epoch and region flag of both banks and
+performs one operation at a time for the registers. Arm requires the named bank
+to be free and the other bank to be free or to carry another epoch. Commit
+requires a loaded bank, makes it current (the bank field names it when both are
+loaded) and turns the old current bank into draining. Retire and the none
+command are refused, since retire is not built yet. A draining bank therefore
+stays draining, and a second epoch change needs retire.
+
+The bank states, the region flag of the current bank and its epoch
+(``current_epoch_o``, 0 without a current bank) are registers. All of them
+change at the end of the cycle of the bank command, so lookups and ingress see
+a commit from the next cycle. Every RAM control is driven from a register,
+because the lookup arbiter uses it to hold off the bank in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 28 30
+
+   * - Operation
+     - Done in cycle
+     - RAM port in use
+     - APB wait states
+   * - bank command
+     - 1
+     - none
+     - 1
+   * - table write, free bank
+     - 4
+     - cycle 1 (read), cycle 3 (write)
+     - 4
+   * - table write, other bank
+     - 1, error
+     - none
+     - 1
+   * - table read
+     - 3
+     - cycle 1
+     - 3
+   * - bitmap write
+     - 1
+     - none (bitmap written at the end of cycle 1)
+     - 1
+   * - bitmap read
+     - 2
+     - none
+     - 2
+
+Cycles are counted from the request pulse in cycle 0. During a table write the
+word is read in cycle 1, merged with the new entry in cycle 2 and written back
+in cycle 3. A table read of a live bank takes its RAM from the lookup pipeline
+for one cycle.
+
+Allocation
+----------
+
+``kz_allocator`` makes all its decisions in one cycle from the registered
+fronts, the registered output state and the credit counters. It contains
+``kz_vc_alloc``, ``kz_sw_alloc`` and ``kz_deadlock_detector``.
+
+Requests and the output pick
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An output VC can take a head when it is free, its port's ``tx_live`` is high and
+its credit count on that lane is not zero. The zero test is kept out of the
+allocation path. A flag registered in the previous cycle says whether the count
+stays above zero after that cycle's take. When it does not, the count can only
+be 0 or 1, because credits arrive at one per cycle at most, and its low bit
+gives the answer. For a routed head without an output
+VC, the usable outputs are the route's ports (port 0 alone when ``to_local`` is
+set) whose VC on the route's lane can take it. The pick among them uses a credit
+ranking that was registered in the previous cycle. For every pair of outputs and
+every lane, one bit says whether the first had at least as many credits as the
+second. The pick is then a masked select with no compare in the path, and ties
+go to the lower port number.
+
+An input lane requests the switch in one of two ways. A firm request comes from
+a lane that holds an output VC, shows a body flit or a routed head, and has a
+credit on the held VC. A speculative request comes from a routed head without a
+VC that has at least one usable output. An adaptive input lane may ask for an
+escape output VC, which is how a recovered head leaves.
+
+VC allocation
+~~~~~~~~~~~~~
+
+Every output VC has a round-robin arbiter over the speculative heads that picked
+it. Adaptive and control output VCs have 7 requesters, escape output VCs 14 (the
+escape lane and the adaptive lane of every port). The winner holds the VC from
+that cycle until its tail wins the switch, and the VC is freed at the end of
+that cycle. A one-flit packet that wins VC and switch allocation together never
+marks the VC busy. A recovery releases any VC the head holds.
+
+Switch allocation
+~~~~~~~~~~~~~~~~~
+
+Switch allocation is separable, input first. Each input port chooses one
+requesting lane, control over escape over adaptive. A per-port counter counts
+the cycles in which the adaptive lane requested and was not chosen, and when it
+reaches 15 the adaptive lane is chosen in the next cycle. The adaptive lane is
+thus chosen at least once in any 16 consecutive cycles in which it requests,
+though the output stage can still turn it down.
+
+Each output port has two round-robin arbiters, one for firm and one for
+speculative requests. A firm request beats any speculative one. A speculative
+winner's grant stands only if the same head also won VC allocation, and the
+speculative arbiter's pointer moves only then, so a head that lost VC
+allocation keeps its turn. An output whose speculative winner lost VC allocation
+stays idle for that cycle, and the head that did win the VC asks firmly in the
+next.
+
+A winning input gets ``grant_o`` on its chosen lane and the output gets
+``credit_take_o`` on the winner's output lane. The credit counters include the
+take from the next cycle on. The crossbar setting (``kz_xbar_sel_t``) of each
+output is registered with the input port, the output lane, ``set_phase`` (the
+route's down bit for this output), the stamp and epoch, and the eject flag with
+the lost-path cause.
+
+Deadlock detector
+~~~~~~~~~~~~~~~~~
+
+Each adaptive input lane has a 12-bit counter. It counts the cycles in which the
+front is a routed head on the adaptive route lane, not routed to port 0, and not
+granted, and it clears in any other cycle. The threshold compare uses the
+incremented count and is registered, which leaves the recovery decision one gate
+after the grant. A head is recovered in a cycle in which the compare flag is
+set, the head is still blocked and it has no grant. With a threshold of *T*, a head
+blocked from cycle *c* on is recovered in cycle *c* + *T*. A threshold of 0
+disables the detector.
+
+A granted head is never recovered, because recovery requires the absence of a
+grant in the same cycle, and a head granted earlier is no longer the front. The
+recovery clears the counter, releases any VC the head holds in the same cycle
+and, in the input port, marks the record unrouted. A packet can therefore never
+leave on one lane while its head is re-routed onto another. Heads whose route is on
+the escape lane, recovered heads included, are not counted.
+
+Crossbar
+--------
+
+``kz_crossbar`` is combinational. Each output takes the flit of the input named
+by its registered setting and gives it the output lane of the setting. On a
+head, the header is rewritten as follows.
+
+- Leaving on a network port, the hop count is incremented, stopping at 255 so
+  that a packet that wandered that far still looks over its hop budget, the
+  phase bit is ORed with ``set_phase``, and the epoch is replaced by the
+  route's epoch when the route is stamped.
+- With the eject flag, the ejection cause is written (lost escape path). Ejected
+  packets always go to port 0.
+
+Payload and body flits pass unchanged.
+
+Output ports
+------------
+
+``kz_output_port`` registers the crossbar output and drives it on the link (or
+on the egress input for port 0). A flit that crosses the switch while
+``tx_live`` is low is not sent. Each lane has a 5-bit credit counter that adds
+the credit pulses while ``rx_live`` is high, subtracts the allocator's takes,
+and is held at zero while ``rx_live`` is low. The counters of port 0 count the
+credits of the egress buffers, and port 0's link state is the enable bit.
+
+Link monitor
+------------
+
+``kz_link_monitor`` counts the cycles since ``link_up`` was low or the router was
+disabled. With ``link_up`` first high in cycle 0, ``rx_live`` is high from cycle
+33 (``LinkHoldCycles`` + 1) and ``tx_live`` from cycle 49 (``LinkHoldCycles`` +
+``LinkSettleCycles`` + 1). The input lanes load their pending counters in
+cycle 49 and send their first credits in cycle 50. A low ``link_up`` or enable in
+cycle *d* drops both flags in cycle *d* + 1. Both flags are registers, so no pin
+reaches the allocator in the same cycle. ``net_ready_o`` is the enable bit.
+
+Local interface
+---------------
+
+Ingress
+~~~~~~~
+
+``kz_local_ingress`` registers each accepted beat after the pins. In the next
+cycle it classifies the beat, reads the dead-node bit of a first beat's
+destination and fills in its header, and the flit then leaves from an output
+register into the adaptive lane of port 0. TREADY is high while the router is
+enabled, a credit is held and no poisoned tail is pending. A credit is taken for
+every accepted beat and refunded when the beat is dropped, so TREADY never
+waits for the checks of the beat before it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Beat
+     - Action
+   * - first, destination inside the radices and live
+     - header filled in, written as a head
+   * - first, destination outside the radices
+     - dropped up to TLAST, ``bad_inject``
+   * - first, destination dead
+     - dropped up to TLAST, ``dead_dest``
+   * - body of an open packet
+     - written. The ninth flit is always a tail, poisoned when it lacks TLAST,
+       and the rest is dropped up to TLAST with ``bad_inject``.
+   * - not first, no open packet
+     - dropped up to TLAST, ``bad_inject`` once
+   * - first while a packet is open
+     - held for a cycle while a poisoned tail closes the open packet (which
+       takes a credit of its own), ``bad_inject``, then treated as a new first
+       beat
+
+Egress
+~~~~~~
+
+``kz_local_egress`` keeps a flit FIFO per lane (16, 10 and 1 deep) and a second
+FIFO with one entry per buffered packet, which records whether any of its flits
+was poisoned. A lane with a complete packet is ready. A round-robin pick among
+the ready lanes chooses the next packet when the stream is idle or when the
+current tail is taken, so packets follow each other without a gap. The packet
+then streams whole. TUSER carries ``first`` on the head, and ``reinject``
+(destination not this node), the cause from the header and ``control`` (control
+lane) on every beat. A poisoned packet is popped one flit per cycle without
+TVALID, and ``poison_drop`` pulses as its tail goes. The lanes return credits to
+port 0 like input lanes, starting with their free slots when the router is
+enabled. Elaboration stops when an egress lane is shallower than a whole packet.
+
+Registers
+---------
+
+``kz_regs`` answers plain registers without wait states. PREADY is low in reset
+and in the first cycle after it, so an access whose setup phase falls in that
+cycle completes normally. It is also low while an operation of the
+reconfiguration controller is outstanding. A bank command or a table or bitmap data access is
+captured in its setup phase and issued as a one-cycle request in the first
+access cycle, and PREADY rises with the done pulse, which also brings the read
+data and the error. The table index and the bitmap word index step after a
+successful data write.
+
+The seven counters take their pulses from the seven input ports and the local
+interface. A register stage, a population count and a saturating add follow, so
+an event pulse at ``kz_regs`` shows in a counter three cycles later. A write
+clears a counter, and an increment that falls in the same cycle is lost.
+``irq_o`` is 0, because the event FIFO and the interrupt are not built yet.
+
+Assertions
+----------
+
+Each module carries its assertions at its end, outside synthesis. They run in
+every simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Checks
+   * - ``kz_fifo``
+     - no overflow, no underflow
+   * - ``kz_rr_arbiter``
+     - one-hot grant, only to a requester, some grant whenever there is a
+       request
+   * - ``kz_ram_1p``
+     - controls known while enabled
+   * - ``kz_input_lane``
+     - FIFO count matches the ungranted flits, grants only to a body or routed
+       head, recovery only of a routed head without a grant, popped flit is the
+       granted one, route written only into an unrouted record, discarded
+       packets never shown, credits within the lane depth, no credit while
+       ``tx_live`` is low, port 0 head shown only when complete
+   * - ``kz_input_port``
+     - one lane granted per cycle, recovery only on the adaptive lane and one at
+       a time, a response exactly one cycle after each lookup grant with its
+       lane, order queue within bounds, pop follows grant
+   * - ``kz_route_minimal``
+     - no ports for an absent dimension or for this node
+   * - ``kz_route_lookup``
+     - reads only a live bank not held by the controller, one grant per bank
+       and port, escape reads the bank of its epoch, response exactly when
+       granted, lane and stamp epoch echoed
+   * - ``kz_route_table``
+     - controller and lookup never use one bank in the same cycle
+   * - ``kz_reconfig_ctrl``
+     - one operation at a time, done answers a request, one RAM at a time, at
+       most one current bank, writes only into a free bank
+   * - ``kz_allocator``
+     - one grant per input port, no recovery with a grant, one take per
+       output with a credit on a live port, crossbar setting follows the take,
+       as many grants as takes, credit flag equal to a nonzero count, counts
+       rising by one per cycle at most
+   * - ``kz_vc_alloc``
+     - one output VC per packet, held VC stable until the tail, body flits only
+       on a held VC, one owner per output VC matching its busy flag, no
+       discarded route shown, one-hot pick
+   * - ``kz_sw_alloc``
+     - one chosen lane that requests, one target, adaptive chosen at the
+       fairness limit, speculative grant only with VC allocation, firm requests
+       first, one winner per output
+   * - ``kz_deadlock_detector``
+     - no recovery with a grant, recovery only of a blocked head, recovery
+       clears the counter
+   * - ``kz_crossbar``
+     - selected input valid and in range, each input flit switched to one
+       output
+   * - ``kz_output_port``
+     - depth fits the counter, count within the depth, take only with a credit,
+       counters zero after a drop, send only while ``tx_live``
+   * - ``kz_link_monitor``
+     - ``tx_live`` implies ``rx_live``, a low ``link_up`` clears both
+   * - ``kz_local_ingress``
+     - AXI4-Stream hold rules, accept only enabled and with a credit, credit
+       within the depth, head framing, at most nine flits, one event per cycle
+   * - ``kz_local_egress``
+     - lane code legal, head framing, AXI4-Stream hold rules, no gap inside a
+       packet, one lane at a time, credits within the depth
+   * - ``kz_regs``
+     - APB4 protocol, PSLVERR only on completion, wait states only for
+       controller operations, request is a pulse, legal radices
+
+Not built yet
+-------------
+
+Link-fault handling (poisoned tails on a link drop, output drain, re-routing of
+unsent heads), retire with the drain and resident counters, control messages
+with the mailbox and relay, injection throttling, the escape timeout during an
+epoch change, the event FIFO and the interrupt are not built yet. Control-lane
+flits are routed like escape flits meanwhile and reach egress with TUSER
+``control`` set.
