@@ -6,7 +6,7 @@ nodes. Six network ports face link-layer controllers, and port 0 faces the local
 node through AXI4-Stream. Each network port carries an adaptive virtual channel,
 an escape virtual channel and a one-slot control lane, all with credit flow
 control. This page gives everything that is visible at the ports and registers.
-Unit internals are in ``doc/microarchitecture.rst``.
+Unit internals are described in "Kolwezi-RTR microarchitecture".
 
 The routing algorithm is Detour-UD, from "Dynamic Fault-Tolerance of an Adaptive
 Router for Parallel Computers", section 3. Packets route minimal and fully
@@ -259,7 +259,7 @@ a recovering head with no current bank, is ejected to port 0 with the lost escap
 path cause, and counted as an ejection.
 
 The header is rewritten as a head leaves on a network port. The hop count is
-incremented, the phase bit is set when the port was in the down mask, and the
+incremented (saturating at 255), the phase bit is set when the port was in the down mask, and the
 epoch is replaced by the route's epoch for packets routed by a table on the
 escape or control lane.
 
@@ -267,8 +267,9 @@ Deadlock detection
 ------------------
 
 Each adaptive input lane has a blocked counter. It counts the cycles in which its
-front packet's head has a route, is not routed to port 0, and gets no switch
-grant. Any grant and any new front packet clear it. When it has reached the
+front packet's head has a route on the adaptive lane, is not routed to port 0,
+and gets no switch grant. A head already recovered onto the escape lane is not
+counted. Any grant and any new front packet clear it. When it has reached the
 threshold and the head gets no grant in that cycle, the head is recovered, any
 output lane it had been allocated is released, and the counter clears. A head
 never leaves on one lane while its packet is recovered onto another. A threshold
@@ -278,8 +279,10 @@ Allocation and ordering
 -----------------------
 
 Each input port sends at most one flit per cycle, and each output port accepts at
-most one. Control flits win over escape flits, which win over adaptive flits, but
-an adaptive request that keeps losing is granted at least once every 16 cycles.
+most one. Control flits win over escape flits, which win over adaptive flits, when an
+input port picks the lane it offers to the outputs. An adaptive request that
+keeps losing that pick is offered at least once every 16 cycles, and the output's
+round-robin then serves it among the other input ports.
 An output lane belongs to one packet from its head's allocation until its tail's
 switch grant, so flits of two packets never interleave on one lane, and packets
 that take the same output lane leave in the order they were allocated. Packets on

@@ -5,7 +5,7 @@ Kolwezi-RTR is an input-queued wormhole router with seven input ports, one
 shared table-lookup pipeline, a separable allocator, a crossbar and seven output
 ports. Each input port buffers its three lanes in flops and keeps a record per
 buffered packet, which holds the packet's route once it is computed. The
-allocator sees only registered state: the front flit of every input lane, the
+allocator sees only registered state: the front flit of each input lane, the
 output credit counters and its own ownership flags. Its grants go back to the
 input ports in the same cycle, and its crossbar setting is registered for the
 next one. The tables sit in two single-port RAMs that the lookup pipeline shares
@@ -93,8 +93,8 @@ Units
 The file list is ``rtl/kz_router.f``. The two reduced builds are selected with
 ``Cfg.DetourTable`` and ``Cfg.ControlRelay`` (or the macros ``KZ_DETOUR_TABLE``
 and ``KZ_CONTROL_RELAY``). Without the detour table the entries are 12 bits
-wide and the region flag is forced to 0. ``ControlRelay`` is not used by any
-unit yet, because the control relay is not built yet.
+wide and the region flag is forced to 0. No unit reads ``ControlRelay``,
+because the control relay is not built yet.
 
 Pipeline
 --------
@@ -139,16 +139,16 @@ hop budget. The zero-load latency is therefore 4 cycles per hop outside a fault
 region and 5 inside, link excluded.
 
 As an example, take a one-flit adaptive packet for node x=1, y=0, z=0 that
-arrives on port X- of node 0 in a torus with radix 4 in X. In cycle 0 the lane accepts the flit, and
-because the port's route-compute register is free, the header goes straight
-into it. In cycle 1 ``kz_route_minimal`` finds an X offset of 1 in a ring of 4,
-so the only candidate is X+, and the route is stored. In cycle 2 the front
-register shows a routed head. The allocator picks X+, whose adaptive VC is free
-and has credits, and grants the VC and the switch in the same cycle. The grant
-is a one-flit packet's tail as well, so the output VC is never marked busy, and
-one credit of X+ adaptive is taken. In cycle 3 the input lane pops the flit, the
-crossbar increments its hop count, and the flit enters the output register of
-X+, which drives it on the link in cycle 4.
+arrives on port X- of node 0 in a torus with radix 4 in X. In cycle 0 the lane
+accepts the flit, and because the port's route-compute register is free, the
+header goes straight into it. In cycle 1 ``kz_route_minimal`` finds an X offset
+of 1 in a ring of 4, so the only candidate is X+, and the route is stored. In
+cycle 2 the front register shows a routed head. The allocator picks X+, whose
+adaptive VC is free and has credits, and grants the VC and the switch in the
+same cycle. Because the flit is also the tail, the output VC is not marked
+busy, and one credit of X+ adaptive is taken. In cycle 3 the input lane pops
+the flit, the crossbar increments its hop count, and the flit enters the output
+register of X+, which drives it on the link in cycle 4.
 
 Body flits need only switch allocation, because their input lane already holds
 the output VC, and stream at one flit per cycle behind the head. An output VC is
@@ -166,8 +166,9 @@ therefore shows on egress 8 cycles after its beat was accepted.
 Signals between units
 ---------------------
 
-Every bundle is a packed struct of ``kz_pkg``. The table gives its source, its
-sink and the cycle in which it is valid, counted as in the pipeline table.
+The bundles are packed structs of ``kz_pkg``, apart from the grant, recovery
+and credit-take vectors. The table gives the source and sink of each and the
+cycle in which it is valid, counted as in the pipeline table.
 
 .. list-table::
    :header-rows: 1
@@ -202,7 +203,7 @@ sink and the cycle in which it is valid, counted as in the pipeline table.
      - stored per packet from route compute until the tail leaves
    * - ``kz_vc_front_t``
      - input lane to allocator
-     - a register per lane, never combinational from this cycle's grant
+     - a register per lane, not combinational from this cycle's grant
    * - ``grant``, ``recover``
      - allocator to input port
      - combinational in the allocation cycle (cycle 2)
@@ -220,13 +221,18 @@ sink and the cycle in which it is valid, counted as in the pipeline table.
      - registers
    * - ``kz_bank_t``, region, current epoch
      - ``kz_reconfig_ctrl`` to lookup, input ports, ingress, registers
-     - registered, updated the cycle after a bank command
+     - registered, new values from the cycle after a bank command
    * - ``kz_cfg_req_t``, ``kz_cfg_rsp_t``
      - ``kz_regs`` to ``kz_reconfig_ctrl`` and back
      - one-cycle pulses, both from registers
    * - ``kz_port_events_t``, ``kz_local_events_t``
      - input ports, ingress and egress to ``kz_regs``
      - one-cycle pulses from registers
+
+Two more structs give layouts rather than signals. ``kz_header_t`` is the
+header in the low 48 bits of a head flit, which route compute, ingress and
+egress read and the crossbar rewrites. ``kz_entry_t`` is a table entry
+({detour, up, down}). The AXI4-Stream and APB bundles go only to the pins.
 
 The route of a packet (``kz_route_t``) has these fields.
 
@@ -247,7 +253,7 @@ The route of a packet (``kz_route_t``) has these fields.
    * - ``eject``
      - lost escape path, the packet goes to port 0 with the cause written
    * - ``to_local``
-     - the packet goes to port 0 and is never counted as blocked
+     - the packet goes to port 0 and is not counted as blocked
    * - ``stamp``, ``bank``, ``epoch``
      - a table routed the packet, and which bank and epoch were read
 
@@ -263,7 +269,7 @@ high and its lane passes the framing check. The lane keeps the flits in a
 ``kz_fifo`` and a copy of their head and tail bits in a separate array, which
 lets it build the next front without reading the data array.
 
-Every accepted head opens a packet record in a ring as deep as the lane. The
+Each accepted head opens a packet record in a ring as deep as the lane. The
 record holds the fields route compute needs (destination, hops, phase, epoch),
 the route, a routed flag and a complete flag, which is set when the packet's
 tail is in the FIFO. The front packet pointer advances when a tail is granted or
@@ -288,7 +294,7 @@ predecessor's tail is granted.
 
 A granted flit is popped in the next cycle (from ``grant_q``) and driven on
 ``xbar_flit_o`` with its lane, framing and data unchanged. A packet whose route
-has ``discard`` set is never shown. Once it is the front packet, the lane drops
+has ``discard`` set is not shown. Once it is the front packet, the lane drops
 its flits one per cycle as they are present, in cycles without a registered
 grant, and returns their credits. On port 0 a head is shown only once its
 packet is complete, so a sender that pauses mid-packet holds nothing outside its
@@ -313,11 +319,11 @@ compute of the pipeline table. The candidate is decided in this order:
    without a lookup.
 5. An escape or control head asks for ``LookupEscape`` with its epoch and phase.
 
-A routed result is written into the record at the end of the cycle. A lookup
-frees the candidate register when it is granted, so a port can issue a lookup
-every cycle. The granted request is remembered in ``flight_q``, which steers the
-response of the next cycle into the right record and raises the
-``recover_hops``, ``recover_blocked``, ``dead_dest`` and ``eject`` events.
+A route found without a lookup is written into the record at the end of the
+cycle. A lookup frees the candidate register when it is granted, so a port can
+issue a lookup every cycle. The granted request is remembered in ``flight_q``,
+which steers the response of the next cycle into the right record and raises
+the ``recover_hops``, ``recover_blocked``, ``dead_dest`` and ``eject`` events.
 
 A head taken by the deadlock detector (``recover_i``) has its record marked
 unrouted, and a recovery register requests ``LookupRecover`` for it. This
@@ -335,8 +341,8 @@ Credit return
 
 Each lane has a pending-credit counter. It is zero while ``tx_live`` is low, is
 loaded with the lane's free slots in the cycle ``tx_live`` rises, and afterwards
-adds one for every popped or dropped flit and every discarded flit whose credit
-is owed. The lane sends one pulse per cycle while the counter is not zero.
+adds one for each popped or dropped flit and for each flit discarded for a
+framing error. The lane sends one pulse per cycle while the counter is not zero.
 
 Route lookup
 ------------
@@ -368,15 +374,18 @@ the live links (``tx_live`` of the network ports).
    * - Kind
      - Route
    * - Detour
-     - ``ports`` = detour mask and live links, adaptive lane, no stamp. An empty
-       set stays empty. A dead destination sets ``discard``.
+     - The ports are the detour mask masked by the live links, on the adaptive
+       lane, without a stamp. An empty set stays empty. A dead destination sets
+       ``discard``.
    * - Escape
-     - legal = down mask in phase 1, up or down mask in phase 0, and live links.
-       ``ports`` = legal, ``down`` = legal and down mask, lane of the request,
-       stamp with the bank and its epoch. A dead destination sets ``discard``.
-       No legal port gives ``eject`` and ``to_local`` on port 0.
+     - The legal set is the down mask in phase 1 and both masks in phase 0,
+       masked by the live links. The ports are the legal set, ``down`` is its
+       part in the down mask, the lane is the request's, and the route is
+       stamped with the bank and its epoch. A dead destination sets
+       ``discard``, and an empty legal set gives ``eject`` and ``to_local`` on
+       port 0.
    * - Recover
-     - as escape in phase 0 on the current bank, on the escape lane
+     - As escape in phase 0 on the current bank, on the escape lane.
 
 The bank and epoch stored with the route are those of the bank at grant time.
 A commit that lands before the head leaves therefore changes neither its stamp
@@ -386,24 +395,24 @@ Table banks and RAM
 -------------------
 
 ``kz_route_table`` holds two banks, each one ``kz_ram_1p`` of 2,048 words. A
-word holds two entries, the entry of index *i* sits in word *i*/2, in the upper
-half when *i* is odd. An entry is {detour, up, down} with six bits each, so a
-word is 36 bits (24 bits in the build without the detour table). The
-reconfiguration controller and the lookup pipeline share each RAM through a
-mux in which the controller wins, and the lookup pipeline never asks while the
-controller holds the bank.
+word holds two entries. The entry of index *i* sits in word *i*/2 (rounded
+down), in the upper half when *i* is odd. An entry is {detour, up, down} with
+six bits each, so a word is 36 bits (24 bits in the build without the detour
+table). The reconfiguration controller and the lookup pipeline share each RAM
+through a mux in which the controller wins, and the lookup pipeline does not ask
+while the controller holds the bank.
 
 ``kz_ram_1p`` is a one-port RAM with a one-cycle synchronous read. In
 simulation it is a behavioural model whose output becomes unknown in a cycle
 without a read, as the macro's does, so a consumer that samples it at the wrong
 time shows up as X. Synthesis defines ``KZ_ASAP7_MACROS``, and the wrapper then
 instantiates ``fakeram7_2048x39`` for a 2,048-word RAM up to 39 bits wide. The
-spare columns are written with zeros and never read. Any other size stops
+spare columns are written with zeros and ignored on reads. Any other size stops
 elaboration with an error, because there is no macro for it.
 
 The macro has no write mask, so a single-entry write is a read-modify-write of
 its word, done by the reconfiguration controller. A bank being written must be
-free, so the lookup pipeline never reads a word in the middle of its update.
+free, so the lookup pipeline cannot read a word in the middle of its update.
 
 The dead-node bitmap is 128 words of 32 bits in flops, reset to all live. Bit
 *i* of word *w* marks node 32\ *w* + *i*. It has three read ports, one per bank
@@ -424,8 +433,8 @@ stays draining, and a second epoch change needs retire.
 The bank states, the region flag of the current bank and its epoch
 (``current_epoch_o``, 0 without a current bank) are registers. All of them
 change at the end of the cycle of the bank command, so lookups and ingress see
-a commit from the next cycle. Every RAM control is driven from a register,
-because the lookup arbiter uses it to hold off the bank in the same cycle.
+a commit from the next cycle. The RAM controls are driven from registers,
+because the lookup arbiter uses them to hold off the bank in the same cycle.
 
 .. list-table::
    :header-rows: 1
@@ -480,13 +489,15 @@ its credit count on that lane is not zero. The zero test is kept out of the
 allocation path. A flag registered in the previous cycle says whether the count
 stays above zero after that cycle's take. When it does not, the count can only
 be 0 or 1, because credits arrive at one per cycle at most, and its low bit
-gives the answer. For a routed head without an output
-VC, the usable outputs are the route's ports (port 0 alone when ``to_local`` is
-set) whose VC on the route's lane can take it. The pick among them uses a credit
-ranking that was registered in the previous cycle. For every pair of outputs and
-every lane, one bit says whether the first had at least as many credits as the
-second. The pick is then a masked select with no compare in the path, and ties
-go to the lower port number.
+gives the answer.
+
+For a routed head without an output VC, the usable outputs are the route's
+ports (port 0 alone when ``to_local`` is set) whose VC on the route's lane can
+take it. The pick among them uses a credit ranking that was registered in the
+previous cycle. For each pair of outputs and each lane, one bit says whether
+the first had at least as many credits as the second. The pick is then a
+masked select with no compare in the path, and ties go to the lower port
+number.
 
 An input lane requests the switch in one of two ways. A firm request comes from
 a lane that holds an output VC, shows a body flit or a routed head, and has a
@@ -497,12 +508,14 @@ escape output VC, which is how a recovered head leaves.
 VC allocation
 ~~~~~~~~~~~~~
 
-Every output VC has a round-robin arbiter over the speculative heads that picked
+Each output VC has a round-robin arbiter over the speculative heads that picked
 it. Adaptive and control output VCs have 7 requesters, escape output VCs 14 (the
-escape lane and the adaptive lane of every port). The winner holds the VC from
+escape lane and the adaptive lane of each port). The winner holds the VC from
 that cycle until its tail wins the switch, and the VC is freed at the end of
-that cycle. A one-flit packet that wins VC and switch allocation together never
-marks the VC busy. A recovery releases any VC the head holds.
+that cycle. A one-flit packet that wins VC and switch allocation together does
+not mark the VC busy. A recovery releases any VC the head holds. Each input lane
+keeps its held VC as a one-hot mask over the 21 output VCs, and each output VC
+has a busy flag.
 
 Switch allocation
 ~~~~~~~~~~~~~~~~~
@@ -537,16 +550,16 @@ front is a routed head on the adaptive route lane, not routed to port 0, and not
 granted, and it clears in any other cycle. The threshold compare uses the
 incremented count and is registered, which leaves the recovery decision one gate
 after the grant. A head is recovered in a cycle in which the compare flag is
-set, the head is still blocked and it has no grant. With a threshold of *T*, a head
-blocked from cycle *c* on is recovered in cycle *c* + *T*. A threshold of 0
+set, the head is still blocked and it has no grant. With a threshold of *T*, a
+head blocked from cycle *c* on is recovered in cycle *c* + *T*. A threshold of 0
 disables the detector.
 
 A granted head is never recovered, because recovery requires the absence of a
 grant in the same cycle, and a head granted earlier is no longer the front. The
 recovery clears the counter, releases any VC the head holds in the same cycle
-and, in the input port, marks the record unrouted. A packet can therefore never
-leave on one lane while its head is re-routed onto another. Heads whose route is on
-the escape lane, recovered heads included, are not counted.
+and, in the input port, marks the record unrouted. A packet therefore never
+leaves partly on one lane and partly on another. Heads whose route is on the
+escape lane, recovered heads included, are not counted.
 
 Crossbar
 --------
@@ -571,19 +584,22 @@ Output ports
 on the egress input for port 0). A flit that crosses the switch while
 ``tx_live`` is low is not sent. Each lane has a 5-bit credit counter that adds
 the credit pulses while ``rx_live`` is high, subtracts the allocator's takes,
-and is held at zero while ``rx_live`` is low. The counters of port 0 count the
-credits of the egress buffers, and port 0's link state is the enable bit.
+and is held at zero while ``rx_live`` is low. The take arrives late in the
+cycle, so both possible next counts are formed first and the take only selects
+between them. The counters of port 0 count the credits of the egress buffers,
+and port 0's link state is the enable bit.
 
 Link monitor
 ------------
 
-``kz_link_monitor`` counts the cycles since ``link_up`` was low or the router was
-disabled. With ``link_up`` first high in cycle 0, ``rx_live`` is high from cycle
-33 (``LinkHoldCycles`` + 1) and ``tx_live`` from cycle 49 (``LinkHoldCycles`` +
-``LinkSettleCycles`` + 1). The input lanes load their pending counters in
-cycle 49 and send their first credits in cycle 50. A low ``link_up`` or enable in
-cycle *d* drops both flags in cycle *d* + 1. Both flags are registers, so no pin
-reaches the allocator in the same cycle. ``net_ready_o`` is the enable bit.
+``kz_link_monitor`` counts the cycles since ``link_up`` was low or the router
+was disabled. With ``link_up`` first high in cycle 0, ``rx_live`` is high from
+cycle 33 (``LinkHoldCycles`` + 1) and ``tx_live`` from cycle 49
+(``LinkHoldCycles`` + ``LinkSettleCycles`` + 1). The input lanes load their
+pending counters in cycle 49 and send their first credits in cycle 50. A low
+``link_up`` or enable in cycle *d* drops both flags in cycle *d* + 1. Both flags
+are registers, so no pin reaches the allocator in the same cycle.
+``net_ready_o`` is the enable bit.
 
 Local interface
 ---------------
@@ -596,8 +612,8 @@ cycle it classifies the beat, reads the dead-node bit of a first beat's
 destination and fills in its header, and the flit then leaves from an output
 register into the adaptive lane of port 0. TREADY is high while the router is
 enabled, a credit is held and no poisoned tail is pending. A credit is taken for
-every accepted beat and refunded when the beat is dropped, so TREADY never
-waits for the checks of the beat before it.
+every accepted beat and refunded when the beat is dropped, so TREADY does
+not wait for the checks of the beat before it.
 
 .. list-table::
    :header-rows: 1
@@ -612,8 +628,9 @@ waits for the checks of the beat before it.
    * - first, destination dead
      - dropped up to TLAST, ``dead_dest``
    * - body of an open packet
-     - written. The ninth flit is always a tail, poisoned when it lacks TLAST,
-       and the rest is dropped up to TLAST with ``bad_inject``.
+     - written as a body or tail flit. The ninth flit is always a tail,
+       poisoned when it lacks TLAST, and the rest of the packet is dropped up
+       to TLAST with ``bad_inject``.
    * - not first, no open packet
      - dropped up to TLAST, ``bad_inject`` once
    * - first while a packet is open
@@ -642,11 +659,11 @@ Registers
 ``kz_regs`` answers plain registers without wait states. PREADY is low in reset
 and in the first cycle after it, so an access whose setup phase falls in that
 cycle completes normally. It is also low while an operation of the
-reconfiguration controller is outstanding. A bank command or a table or bitmap data access is
-captured in its setup phase and issued as a one-cycle request in the first
-access cycle, and PREADY rises with the done pulse, which also brings the read
-data and the error. The table index and the bitmap word index step after a
-successful data write.
+reconfiguration controller is outstanding. A bank command or a table or bitmap
+data access is captured in its setup phase and issued as a one-cycle request in
+the first access cycle, and PREADY rises with the done pulse, which also brings
+the read data and the error. The table index and the bitmap word index step
+after a successful data write.
 
 The seven counters take their pulses from the seven input ports and the local
 interface. A register stage, a population count and a saturating add follow, so
@@ -658,7 +675,7 @@ Assertions
 ----------
 
 Each module carries its assertions at its end, outside synthesis. They run in
-every simulation.
+all simulations.
 
 .. list-table::
    :header-rows: 1
@@ -677,7 +694,7 @@ every simulation.
      - FIFO count matches the ungranted flits, grants only to a body or routed
        head, recovery only of a routed head without a grant, popped flit is the
        granted one, route written only into an unrouted record, discarded
-       packets never shown, credits within the lane depth, no credit while
+       packets hidden, credits within the lane depth, no credit while
        ``tx_live`` is low, port 0 head shown only when complete
    * - ``kz_input_port``
      - one lane granted per cycle, recovery only on the adaptive lane and one at
@@ -690,7 +707,7 @@ every simulation.
        and port, escape reads the bank of its epoch, response exactly when
        granted, lane and stamp epoch echoed
    * - ``kz_route_table``
-     - controller and lookup never use one bank in the same cycle
+     - controller and lookup not using one bank in the same cycle
    * - ``kz_reconfig_ctrl``
      - one operation at a time, done answers a request, one RAM at a time, at
        most one current bank, writes only into a free bank
