@@ -1,1 +1,93 @@
-# Synthesis commands
+# Synthesis with gatesyn at the ASAP7 slow corner: the router (synth) and each unit alone (synth-unit-NAME)
+
+# Rules here must not become the default goal of the Makefile
+synth_saved_goal := $(.DEFAULT_GOAL)
+
+ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB_DIR = $(ASAP7_DIR)/lib/NLDM
+
+# Slow corner (SS, 0.63 V, 100 C), regular threshold cells, then the table macro
+SYNTH_LIBS = \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/fakeram7_2048x39.lib
+SYNTH_LEFS = \
+  $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
+  $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+  $(ASAP7_DIR)/lef/fakeram7_2048x39.lef
+
+# The platform's barred cells, so that layout gets no cell it would refuse
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+SYNTH_DEFINES := KZ_ASAP7_MACROS
+SYNTH_EFFORT ?= medium
+SYNTH_GOAL ?= balanced
+SYNTH_THREADS ?= $(JOBS)
+SYNTH_DIR = $(BUILD_DIR)/synth
+
+SYNTH_UNITS := kz_input_port kz_route_lookup kz_route_table kz_reconfig_ctrl kz_allocator \
+  kz_crossbar kz_output_port kz_local_if kz_regs
+
+# Unit settings: a network port rather than the local one, and no reset in the crossbar
+SYNTH_PARAMS_kz_input_port := PortIndex=1
+SYNTH_PARAMS_kz_output_port := PortIndex=1
+SYNTH_RESET_kz_crossbar :=
+
+# Path classes of the router: the logic in the fan-in of these registers and macros
+SYNTH_CLASSES_kz_router := R6=u_alloc.* R7=u_lookup.*,u_table.*.u_macro
+
+# Endpoints timed one by one, so that the output registers behind the crossbar show
+SYNTH_EVERY_kz_router := *.u_out.*
+
+synth_reset = $(if $(filter undefined,$(origin SYNTH_RESET_$(1))),rst_ni,$(SYNTH_RESET_$(1)))
+
+# $(call synth_run,TOP,SDC,OUTDIR)
+synth_run = $(GATESYN) $(KZ_ROOT)/tools/synth/kz_synth.tcl \
+  -top $(1) -f $(RTL_F) -sdc $(2) -out $(3) \
+  $(addprefix -define ,$(SYNTH_DEFINES)) \
+  $(addprefix -param ,$(SYNTH_PARAMS_$(1))) \
+  $(addprefix -reset ,$(call synth_reset,$(1))) \
+  $(foreach class,$(SYNTH_CLASSES_$(1)),-class '$(class)') \
+  $(foreach pattern,$(SYNTH_EVERY_$(1)),-every '$(pattern)') \
+  $(addprefix -lib ,$(SYNTH_LIBS)) \
+  $(addprefix -lef ,$(SYNTH_LEFS)) \
+  -rc $(ASAP7_DIR)/setRC.tcl \
+  $(foreach pattern,$(SYNTH_DONT_USE),-dont_use '$(pattern)') \
+  -effort $(SYNTH_EFFORT) -goal $(SYNTH_GOAL) -threads $(SYNTH_THREADS) \
+  > $(3)/synth.log 2>&1
+
+# $(call synth_report,TOP,OUTDIR,REPORT,OPTIONS)
+synth_report = python3 $(KZ_ROOT)/tools/synth/kz_synth_report.py $(2) --top $(1) -o $(3) $(4)
+
+synth_check_kit = test -n "$(FLOW_HOME)" -a -d "$(ASAP7_LIB_DIR)" \
+  || (echo "synthesis: FLOW_HOME does not point at the OpenROAD flow with ASAP7"; exit 1)
+
+.PHONY: synth-units
+
+synth:
+	@$(synth_check_kit)
+	@rm -rf $(SYNTH_DIR)/router $(SYNTH_DIR)/report.txt
+	@mkdir -p $(SYNTH_DIR)/router
+	@echo "elab: kz_router with $(SYNTH_DEFINES)"
+	@$(call elab_lint,kz_router,$(RTL_F),$(addprefix +define+,$(SYNTH_DEFINES)),$(SYNTH_DIR)/router/elab.log) \
+	  || (cat $(SYNTH_DIR)/router/elab.log; exit 1)
+	@echo "synthesis: kz_router, log in $(SYNTH_DIR)/router/synth.log"
+	@$(call synth_run,kz_router,$(KZ_ROOT)/syn/kz_router.sdc,$(SYNTH_DIR)/router) \
+	  || (tail -n 40 $(SYNTH_DIR)/router/synth.log; exit 1)
+	@$(call synth_report,kz_router,$(SYNTH_DIR)/router,$(SYNTH_DIR)/report.txt,--require-checks)
+
+synth-units: $(addprefix synth-unit-,$(SYNTH_UNITS))
+
+synth-unit-%: FORCE
+	@$(synth_check_kit)
+	@rm -rf $(SYNTH_DIR)/unit/$*
+	@mkdir -p $(SYNTH_DIR)/unit/$*
+	@echo "synthesis: $*, log in $(SYNTH_DIR)/unit/$*/synth.log"
+	@$(call synth_run,$*,$(KZ_ROOT)/syn/kz_unit.sdc,$(SYNTH_DIR)/unit/$*) \
+	  || (tail -n 40 $(SYNTH_DIR)/unit/$*/synth.log; exit 1)
+	@$(call synth_report,$*,$(SYNTH_DIR)/unit/$*,$(SYNTH_DIR)/unit/$*/report.txt)
+
+.DEFAULT_GOAL := $(synth_saved_goal)
