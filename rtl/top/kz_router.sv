@@ -173,9 +173,20 @@ module kz_router
     .dead_i       (dead[NumBanks-1:0])
   );
 
-  // Link state
-  assign rx_live[PortLocal] = node_cfg.enable;
-  assign tx_live[PortLocal] = node_cfg.enable;
+  // Link state. Port 0 follows enable through a register of its own, which
+  // keeps the enable bit's fan-out out of the allocation paths.
+  logic local_live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      local_live_q <= 1'b0;
+    end else begin
+      local_live_q <= node_cfg.enable;
+    end
+  end
+
+  assign rx_live[PortLocal] = local_live_q;
+  assign tx_live[PortLocal] = local_live_q;
 
   for (genvar p = 1; p < NumPorts; p++) begin : g_link
     kz_link_monitor #(
