@@ -33,7 +33,9 @@ package kz_pkg;
   localparam int unsigned BitmapWords = NumNodes / BitmapWordWidth;
   localparam int unsigned BitmapIndexWidth = $clog2(BitmapWords);
 
-  // Port numbering
+  // Port numbering. The network ports are named for readers and testbenches,
+  // the RTL indexes them by number.
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned PortLocal = 0;
   localparam int unsigned PortXPlus = 1;
   localparam int unsigned PortXMinus = 2;
@@ -41,6 +43,7 @@ package kz_pkg;
   localparam int unsigned PortYMinus = 4;
   localparam int unsigned PortZPlus = 5;
   localparam int unsigned PortZMinus = 6;
+  /* verilator lint_on UNUSEDPARAM */
 
   typedef logic [NumPorts-1:0] port_mask_t;
   typedef logic [NumNetPorts-1:0] net_mask_t;
@@ -344,7 +347,8 @@ package kz_pkg;
 
   localparam logic [ApbDataWidth-1:0] KzIdValue = 32'h4B5A_0100;
 
-  // Helpers
+  // Helpers. Each takes a whole word or struct and uses part of it.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic kz_header_t header_of(input logic [DataWidth-1:0] data);
     return kz_header_t'(data[HeaderWidth-1:0]);
   endfunction
@@ -352,5 +356,6 @@ package kz_pkg;
   function automatic int unsigned entry_width(input kz_cfg_t cfg);
     return cfg.DetourTable ? FullEntryWidth : ShortEntryWidth;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
