@@ -16,7 +16,7 @@ DEFINES_full :=
 DEFINES_nodetour := +define+KZ_DETOUR_TABLE=0
 DEFINES_norelay := +define+KZ_CONTROL_RELAY=0
 
-.PHONY: all ci lint elab test test-unit test-net synth model pnr clean
+.PHONY: all ci lint elab test test-unit test-net mutants synth model pnr clean
 all: lint elab test
 
 # What CI runs
@@ -47,6 +47,13 @@ include dv/tb/tb.mk
 
 test: test-unit test-net
 	$(KZ_ROOT)/dv/bin/summarize $(BUILD_DIR)/results $(KZ_ROOT)/dv/known_failures.txt
+
+# Mutants: one-line faults on copies of the tree, each against the test named in the table
+mutants:
+	@mkdir -p $(BUILD_DIR)/results
+	@if $(KZ_ROOT)/dv/mutants/run.sh $(KZ_ROOT)/dv/mutants/table.tsv $(KZ_ROOT)/dv/mutants/enabled.txt \
+	    $(BUILD_DIR)/mutants; then echo "PASS mutants" > $(BUILD_DIR)/results/mutants.result; \
+	  else echo "FAIL mutants" > $(BUILD_DIR)/results/mutants.result; fi
 
 clean:
 	rm -rf $(BUILD_DIR)
