@@ -101,6 +101,8 @@ def main():
     parser.add_argument("--table", default="dv/mutants/table.tsv")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--kind", choices=["control", "data"],
+                        help="draw only this kind, to replace rows that left the table")
     args = parser.parse_args()
 
     table = os.path.join(args.root, args.table)
@@ -116,10 +118,12 @@ def main():
     order = shuffled(len(rows), args.seed + len(existing), scratch)
 
     # Half control, half data, spread over the units
-    per_kind = args.count // 2
-    per_unit = -(-per_kind // len(UNITS)) + 1
+    wanted = {"control": args.count - args.count // 2, "data": args.count // 2}
+    if args.kind:
+        wanted = {args.kind: args.count}
     picked = []
-    for kind in ("control", "data"):
+    for kind, per_kind in wanted.items():
+        per_unit = -(-per_kind // len(UNITS)) + 1
         used = {}
         for index in order:
             rel, number, row_kind, test = rows[index]
@@ -132,7 +136,12 @@ def main():
             picked.append(rows[index])
 
     fields = ["id", "file", "line", "kind", "old", "new", "test"]
-    next_id = len(existing) + 1
+    removed = os.path.join(os.path.dirname(table), "removed.tsv")
+    used_ids = [row["id"] for row in existing]
+    if os.path.exists(removed):
+        with open(removed) as handle:
+            used_ids += [row["id"] for row in csv.DictReader(handle, delimiter="\t")]
+    next_id = max([int(name[1:]) for name in used_ids] + [0]) + 1
     write_header = not existing
     with open(table, "a", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=fields, delimiter="\t", lineterminator="\n")
