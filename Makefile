@@ -19,8 +19,9 @@ DEFINES_norelay := +define+KZ_CONTROL_RELAY=0
 .PHONY: all ci lint elab test test-unit test-net mutants synth model pnr clean
 all: lint elab test
 
-# What CI runs
-ci: lint elab test
+# What CI runs: every check, then one summary of the test and mutant results
+ci: lint elab test-unit test-net mutants
+	$(KZ_ROOT)/dv/bin/summarize $(BUILD_DIR)/results $(KZ_ROOT)/dv/known_failures.txt
 
 # Lint
 # SYNCASYNCNET: assertions sample the asynchronous reset in disable iff

@@ -1,4 +1,143 @@
-# Network testbench runs
+# Network testbench runs: test-net (CI), test-net-long, test-net-verilator and perf
 
-.PHONY: test-net
-test-net:
+NET_DIR = $(BUILD_DIR)/net
+NET_TB_F := $(KZ_ROOT)/dv/tb/tb.f
+NET_SOURCES := $(wildcard $(KZ_ROOT)/rtl/*/*.sv $(KZ_ROOT)/rtl/*.f $(KZ_ROOT)/dv/tb/*.sv $(KZ_ROOT)/dv/tb/*.svh $(KZ_ROOT)/dv/tb/*.f)
+
+# Builds: network size and router options
+NET_DEFINES_2d := +define+KZ_TB_KZ=1
+NET_DEFINES_3d := +define+KZ_TB_KZ=4
+NET_DEFINES_nodetour := +define+KZ_TB_KZ=1 +define+KZ_DETOUR_TABLE=0
+NET_DEFINES_norelay := +define+KZ_TB_KZ=1 +define+KZ_CONTROL_RELAY=0
+NET_DEFINES_randinit := $(NET_DEFINES_2d)
+NET_DEFINES_single := +define+KZ_TB_KX=1 +define+KZ_TB_KY=1 +define+KZ_TB_KZ=1
+
+# $(call net_test,NAME,BUILD,SEED,PLUSARGS)
+define net_test
+NET_BUILD_$(1) := $(2)
+NET_SEED_$(1) := $(3)
+NET_ARGS_$(1) := $(4)
+endef
+
+# CI tests: the 4x4x1 network on every build, and a short 4x4x4 run
+$(eval $(call net_test,smoke,2d,1,+test=smoke))
+$(eval $(call net_test,uniform,2d,2,+test=uniform +load=300 +cycles=3000))
+$(eval $(call net_test,uniform_fault,2d,3,+test=uniform +load=300 +cycles=2000 +fail_links=1))
+$(eval $(call net_test,dead_node,2d,20,+test=uniform +load=300 +cycles=2000 +dead_nodes=1))
+$(eval $(call net_test,latency,2d,4,+test=latency))
+$(eval $(call net_test,latency_region,2d,5,+test=latency +region=1))
+$(eval $(call net_test,back_to_back,2d,6,+test=back_to_back))
+$(eval $(call net_test,recovery,2d,7,+test=recovery +threshold=2 +hop_budget=16 +load=600 +cycles=3000))
+$(eval $(call net_test,egress_backpressure,2d,8,+test=egress_backpressure))
+$(eval $(call net_test,reset_traffic,2d,9,+test=reset_traffic))
+$(eval $(call net_test,worked_example,2d,10,+test=worked_example +distance=1))
+$(eval $(call net_test,worked_example_d2,2d,11,+test=worked_example +distance=2))
+$(eval $(call net_test,link_skew,2d,12,+test=link_skew))
+$(eval $(call net_test,random_init,randinit,13,+test=uniform +load=300 +cycles=2000))
+$(eval $(call net_test,uniform_3d,3d,14,+test=uniform +load=300 +cycles=1500))
+$(eval $(call net_test,nodetour_smoke,nodetour,15,+test=smoke))
+$(eval $(call net_test,nodetour_uniform,nodetour,16,+test=uniform +load=300 +cycles=2000 +fail_links=1))
+$(eval $(call net_test,nodetour_worked_example,nodetour,17,+test=worked_example +distance=1))
+$(eval $(call net_test,norelay_smoke,norelay,18,+test=smoke))
+$(eval $(call net_test,norelay_uniform,norelay,19,+test=uniform +load=300 +cycles=2000))
+
+NET_TESTS := smoke uniform uniform_fault dead_node latency latency_region back_to_back recovery \
+  egress_backpressure reset_traffic worked_example worked_example_d2 link_skew random_init \
+  uniform_3d nodetour_smoke nodetour_uniform nodetour_worked_example norelay_smoke norelay_uniform
+
+# Longer runs outside CI
+$(eval $(call net_test,uniform_3d_long,3d,21,+test=uniform +load=400 +cycles=20000 +max_cycles=100000))
+$(eval $(call net_test,uniform_3d_fault,3d,22,+test=uniform +load=300 +cycles=10000 +fail_links=1 +max_cycles=100000))
+$(eval $(call net_test,recovery_3d,3d,23,+test=recovery +threshold=2 +hop_budget=16 +load=600 +cycles=5000))
+$(eval $(call net_test,latency_3d,3d,24,+test=latency))
+$(eval $(call net_test,reset_traffic_3d,3d,25,+test=reset_traffic))
+$(eval $(call net_test,link_skew_3d,3d,26,+test=link_skew))
+
+NET_TESTS_LONG := uniform_3d_long uniform_3d_fault recovery_3d latency_3d reset_traffic_3d link_skew_3d
+
+# Extra simulator arguments of a test
+NET_SIM_ARGS_random_init = $(call net_sim_random_init,$(NET_SEED_random_init))
+
+.PHONY: test-net test-net-long test-net-verilator perf
+test-net: $(foreach t,$(NET_TESTS),$(BUILD_DIR)/results/net_$(t).result)
+test-net-long: $(foreach t,$(NET_TESTS_LONG),$(BUILD_DIR)/results/net_$(t).result)
+
+# A test passes when the simulator exits cleanly and the testbench counted no error
+NET_RESULTS := $(foreach t,$(NET_TESTS) $(NET_TESTS_LONG),$(BUILD_DIR)/results/net_$(t).result)
+$(NET_RESULTS): $(BUILD_DIR)/results/net_%.result: FORCE
+	@mkdir -p $(BUILD_DIR)/results $(NET_DIR)/$*
+	@cd $(NET_DIR)/$* && \
+	  if $(call net_sim_run,$(NET_TB_F),tb_network,$(NET_SEED_$*),$(NET_DEFINES_$(NET_BUILD_$*)) $(NET_SIM_ARGS_$*) $(NET_ARGS_$*),$(NET_DIR)/$*/sim.log) \
+	     && grep -q "TEST PASSED" sim.log; then \
+	    echo "PASS net_$*" > $@; else echo "FAIL net_$*" > $@; fi
+	@cat $@
+
+# Verilator: one binary per build, run for every test of that build
+VERILATOR ?= verilator
+NET_VL_FLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(JOBS) --top-module tb_network
+NET_VL_FLAGS_randinit := --x-initial unique
+NET_VL_RUN_randinit = +verilator+rand+reset+2
+
+$(NET_DIR)/vl_%/Vtb_network: $(NET_SOURCES)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(NET_VL_FLAGS) $(NET_VL_FLAGS_$*) $(NET_DEFINES_$*) -f $(NET_TB_F) \
+	  -Mdir $(dir $@) > $(NET_DIR)/vl_$*.log 2>&1 || (tail -30 $(NET_DIR)/vl_$*.log; exit 1)
+
+.SECONDEXPANSION:
+NET_VL_RESULTS := $(foreach t,$(NET_TESTS),$(BUILD_DIR)/results/net_vl_$(t).result)
+test-net-verilator: $(NET_VL_RESULTS)
+
+# Assertion failures in the router count as failures even though the testbench saw none
+$(NET_VL_RESULTS): $(BUILD_DIR)/results/net_vl_%.result: $$(NET_DIR)/vl_$$(NET_BUILD_$$*)/Vtb_network FORCE
+	@mkdir -p $(BUILD_DIR)/results $(NET_DIR)/vl_run_$*
+	@cd $(NET_DIR)/vl_run_$* && \
+	  if $< $(NET_ARGS_$*) $(NET_VL_RUN_$(NET_BUILD_$*)) +verilator+seed+$(NET_SEED_$*) \
+	       +verilator+error+limit+100000 > sim.log 2>&1 \
+	     && grep -q "TEST PASSED" sim.log && ! grep -q "%Error" sim.log; then \
+	    echo "PASS net_vl_$*" > $@; else echo "FAIL net_vl_$*" > $@; fi
+	@cat $@
+
+# Measurements: throughput against load, zero-load latency and simulation speed. Each run is
+# in the team simulator, and the speed runs of one router and of 4x4x1 also in Verilator.
+NET_PERF := $(NET_DIR)/perf
+NET_PERF_RUNS := throughput throughput_fault latency_2d latency_region latency_3d \
+  speed_single speed_2d speed_3d
+NET_PERF_SIM_throughput := sim 3d 31 +test=throughput +load_first=100 +load_step=100 +load_last=1200
+NET_PERF_SIM_throughput_fault := sim 3d 32 +test=throughput +fail_links=1 +load_first=100 +load_step=100 +load_last=1200
+NET_PERF_SIM_latency_2d := sim 2d 33 +test=latency
+NET_PERF_SIM_latency_region := sim 2d 34 +test=latency +region=1
+NET_PERF_SIM_latency_3d := sim 3d 35 +test=latency
+NET_PERF_SIM_speed_single := both single 36 +test=speed +cycles=20000
+NET_PERF_SIM_speed_2d := both 2d 37 +test=speed +cycles=4000
+NET_PERF_SIM_speed_3d := sim 3d 38 +test=speed +cycles=1000
+
+net_perf_kind = $(word 1,$(NET_PERF_SIM_$(1)))
+net_perf_build = $(word 2,$(NET_PERF_SIM_$(1)))
+net_perf_seed = $(word 3,$(NET_PERF_SIM_$(1)))
+net_perf_args = $(wordlist 4,99,$(NET_PERF_SIM_$(1)))
+net_perf_vl = $(if $(filter both,$(call net_perf_kind,$(1))),$(NET_DIR)/vl_$(call net_perf_build,$(1))/Vtb_network)
+
+perf: $(NET_PERF)/report.txt
+	@cat $<
+	@! grep -q "run failed" $< || (echo "perf: a measurement run failed"; exit 1)
+
+$(NET_PERF)/report.txt: $(foreach r,$(NET_PERF_RUNS),$(NET_PERF)/$(r).done)
+	@( echo "Network measurements"; \
+	   for r in $(NET_PERF_RUNS); do \
+	     for sim in $(SIM_NAME) verilator; do \
+	       [ -f $(NET_PERF)/$$r/$$sim.log ] || continue; \
+	       echo; echo "$$r ($$sim): $$(grep -h '^test ' $(NET_PERF)/$$r/$$sim.log)"; \
+	       grep -h '^RESULT' $(NET_PERF)/$$r/$$sim.log | sed 's/^RESULT /  /'; \
+	       grep -q "TEST PASSED" $(NET_PERF)/$$r/$$sim.log || echo "  run failed, see $(NET_PERF)/$$r/$$sim.log"; \
+	     done; \
+	   done ) > $@.tmp
+	@mv $@.tmp $@
+
+$(NET_PERF)/%.done: $$(call net_perf_vl,$$*) FORCE
+	@mkdir -p $(NET_PERF)/$*
+	@rm -f $(NET_PERF)/$*/*.log
+	-cd $(NET_PERF)/$* && \
+	  $(call net_sim_run,$(NET_TB_F),tb_network,$(call net_perf_seed,$*),$(NET_DEFINES_$(call net_perf_build,$*)) $(call net_perf_args,$*),$(NET_PERF)/$*/$(SIM_NAME).log)
+	-$(if $(call net_perf_vl,$*),cd $(NET_PERF)/$* && $< $(call net_perf_args,$*) \
+	  +verilator+seed+$(call net_perf_seed,$*) +verilator+error+limit+100000 > verilator.log 2>&1)
+	@touch $@

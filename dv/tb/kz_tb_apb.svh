@@ -1,0 +1,72 @@
+// APB4 master of one router
+
+class kz_tb_apb extends kz_apb_port;
+  virtual kz_tb_node_if vif;
+  int node;
+  semaphore lock;
+  time last_end = -1;
+  int unsigned wait_limit = 2000;
+
+  function new(virtual kz_tb_node_if vif, int node);
+    this.vif = vif;
+    this.node = node;
+    lock = new(1);
+  endfunction
+
+  // Back-to-back transfers keep PSEL high and go straight to the next setup phase
+  task transfer(bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
+                output bit slverr);
+    int unsigned waited = 0;
+    kz_pkg::kz_apb_req_t req;
+    lock.get(1);
+    if (last_end != $time) @(posedge vif.clk_i);
+    req = '0;
+    req.psel = 1'b1;
+    req.pwrite = write;
+    req.paddr = addr;
+    req.pwdata = wdata;
+    req.pstrb = write ? 4'hF : 4'h0;
+    vif.apb_req <= req;
+    @(posedge vif.clk_i);
+    req.penable = 1'b1;
+    vif.apb_req <= req;
+    forever begin
+      @(posedge vif.clk_i);
+      if (vif.apb_rsp.pready === 1'b1) break;
+      waited++;
+      if (waited == wait_limit) begin
+        kz_tb_pkg::tb_error($sformatf("apb: node %03h gave no PREADY in %0d cycles at %03h", node,
+                                      wait_limit, addr));
+        break;
+      end
+    end
+    rdata = vif.apb_rsp.prdata;
+    slverr = vif.apb_rsp.pslverr === 1'b1;
+    vif.apb_req <= '0;
+    last_end = $time;
+    lock.put(1);
+  endtask
+
+  virtual task write(bit [11:0] addr, bit [31:0] data, output bit slverr);
+    bit [31:0] unused;
+    transfer(1'b1, addr, data, unused, slverr);
+  endtask
+
+  virtual task read(bit [11:0] addr, output bit [31:0] data, output bit slverr);
+    transfer(1'b0, addr, '0, data, slverr);
+  endtask
+
+  task read_checked(bit [11:0] addr, output bit [31:0] data);
+    bit slverr;
+    read(addr, data, slverr);
+    if (slverr) kz_tb_pkg::tb_error($sformatf("apb: node %03h PSLVERR on read of %03h", node, addr));
+  endtask
+
+  task write_checked(bit [11:0] addr, bit [31:0] data);
+    bit slverr;
+    write(addr, data, slverr);
+    if (slverr)
+      kz_tb_pkg::tb_error($sformatf("apb: node %03h PSLVERR on write of %08h to %03h", node, data,
+                                    addr));
+  endtask
+endclass

@@ -1,0 +1,139 @@
+// AXI4-Stream agents of one router: ingress driver and egress monitor
+
+class kz_tb_ingress;
+  virtual kz_tb_node_if vif;
+  int          index;
+  int          node;
+  kz_tb_packet queue[$];
+  kz_tb_packet current;
+  int          beat;
+  bit          valid;
+  int          gap_percent = 10;
+
+  // Statistics
+  int unsigned beats_sent;
+  int unsigned packets_sent;
+
+  function new(virtual kz_tb_node_if vif, int index, int node);
+    this.vif = vif;
+    this.index = index;
+    this.node = node;
+  endfunction
+
+  function bit idle();
+    return current == null && queue.size() == 0;
+  endfunction
+
+  // Once per cycle, just after the clock edge
+  task step(kz_tb_scoreboard scoreboard, int unsigned cycle);
+    kz_pkg::kz_axis_in_req_t req;
+
+    // A packet cut by a reset is lost with the router; one not started is sent later
+    if (vif.rst_n !== 1'b1) begin
+      if (current != null && beat > 0) current = null;
+      beat = 0;
+      valid = 0;
+      vif.ingress_req <= '0;
+      return;
+    end
+
+    if (valid && vif.ingress_rsp.tready === 1'b1) begin
+      if (beat == 0) scoreboard.on_inject(current, index, cycle);
+      beats_sent++;
+      beat++;
+      valid = 0;
+      if (beat == current.length) begin
+        packets_sent++;
+        current = null;
+        beat = 0;
+      end
+    end
+
+    // TVALID stays up with the same beat until it is taken
+    if (valid) return;
+    if (current == null && queue.size() > 0) begin
+      current = queue.pop_front();
+      beat = 0;
+    end
+    req = '0;
+    if (current != null && $urandom_range(99) >= gap_percent) begin
+      valid = 1;
+      req.tvalid = 1'b1;
+      req.tdata = current.beat_data(beat);
+      req.tlast = beat == current.length - 1;
+      req.tuser.first = beat == 0;
+      req.tuser.reinject = current.reinject;
+    end
+    vif.ingress_req <= req;
+  endtask
+endclass
+
+class kz_tb_egress;
+  virtual kz_tb_node_if vif;
+  int index;
+  int node;
+  int ready_percent = 100;
+  bit hold_off;
+
+  bit [127:0]                  beats[$];
+  kz_pkg::kz_axis_out_user_t   users[$];
+  bit                          ready;
+  kz_pkg::kz_axis_out_req_t    last_req;
+  bit                          waiting;
+
+  int unsigned beats_taken;
+
+  function new(virtual kz_tb_node_if vif, int index, int node);
+    this.vif = vif;
+    this.index = index;
+    this.node = node;
+  endfunction
+
+  task step(kz_tb_scoreboard scoreboard, int unsigned cycle);
+    kz_pkg::kz_axis_out_req_t req;
+    kz_pkg::kz_axis_rsp_t rsp;
+
+    if (vif.rst_n !== 1'b1) begin
+      beats.delete();
+      users.delete();
+      ready = 0;
+      waiting = 0;
+      vif.egress_rsp <= '0;
+      return;
+    end
+
+    req = vif.egress_req;
+
+    // A beat offered and not taken stays unchanged, and a packet streams whole
+    if (waiting && (req.tvalid !== 1'b1 || req != last_req))
+      kz_tb_pkg::tb_error($sformatf("egress %03h: beat changed before it was taken", node));
+    if (beats.size() > 0 && req.tvalid !== 1'b1)
+      kz_tb_pkg::tb_error($sformatf("egress %03h: gap inside a packet after beat %0d", node,
+                                    beats.size()));
+
+    if (req.tvalid === 1'b1 && ready) begin
+      if (req.tuser.first !== (beats.size() == 0))
+        kz_tb_pkg::tb_error($sformatf("egress %03h: TUSER first is %0b on beat %0d", node,
+                                      req.tuser.first, beats.size()));
+      beats.push_back(req.tdata);
+      users.push_back(req.tuser);
+      beats_taken++;
+      if (req.tlast === 1'b1) begin
+        scoreboard.on_egress(index, beats, users, cycle);
+        beats.delete();
+        users.delete();
+      end else if (beats.size() >= kz_pkg::MaxPacketFlits) begin
+        kz_tb_pkg::tb_error($sformatf("egress %03h: packet longer than %0d beats", node,
+                                      kz_pkg::MaxPacketFlits));
+        beats.delete();
+        users.delete();
+      end
+    end
+    waiting = req.tvalid === 1'b1 && !ready;
+    last_req = req;
+
+    ready = !hold_off && $urandom_range(99) < ready_percent;
+    rsp.tready = ready;
+    vif.egress_rsp <= rsp;
+  endtask
+endclass

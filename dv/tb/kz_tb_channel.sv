@@ -1,0 +1,121 @@
+// One direction of a link: flits from the sender, credits back to it, and its credit account
+module kz_tb_channel
+  import kz_pkg::*;
+#(
+  parameter int SendNode = 0,
+  parameter int SendPort = 1
+) (
+  input  logic        clk_i,
+  input  logic        carry_i,
+  input  logic        send_up_i,
+  input  logic        recv_up_i,
+  input  int unsigned latency_i,
+  input  int unsigned credit_latency_i,
+  input  kz_flit_t    flit_i,
+  output kz_flit_t    flit_o,
+  input  kz_credit_t  credit_i,
+  output kz_credit_t  credit_o,
+  output int          credits_o [NumLanes],
+  output int unsigned flits_o
+);
+  localparam int unsigned MaxLatency = 8;
+
+  // A router may still show a flit or credit for a few cycles after link_up falls,
+  // because its output register was loaded while the link was up.
+  localparam int unsigned FallGrace = 3;
+
+  // Credits that reach the sender this early would arrive before its rx_live can rise
+  localparam int unsigned EarlyCredit = KzDefaultCfg.LinkHoldCycles + 2;
+
+  localparam int LaneDepth[NumLanes] = '{
+    KzDefaultCfg.AdaptiveDepth,
+    KzDefaultCfg.EscapeDepth,
+    KzDefaultCfg.ControlDepth
+  };
+
+  kz_flit_t    flit_line   [MaxLatency];
+  kz_credit_t  credit_line [MaxLatency];
+  int unsigned send_up_cycles = 0;
+  int unsigned send_down_cycles = 0;
+  int unsigned recv_down_cycles = 0;
+  int          balance [NumLanes] = '{0, 0, 0};
+  int unsigned sent = 0;
+  logic        carried = 1'b0;
+
+  logic flit_enters;
+  logic credit_enters;
+  assign flit_enters = carry_i && send_up_i && flit_i.valid === 1'b1;
+  assign credit_enters = carry_i && recv_up_i && credit_i.credit != '0;
+
+  function automatic int unsigned tap(int unsigned latency);
+    if (latency < 1) return 0;
+    if (latency > MaxLatency) return MaxLatency - 1;
+    return latency - 1;
+  endfunction
+
+  assign flit_o = carry_i ? flit_line[tap(latency_i)] : '0;
+  assign credit_o = carry_i ? credit_line[tap(credit_latency_i)] : '0;
+  assign credits_o = balance;
+  assign flits_o = sent;
+
+  // Delay lines, emptied whenever the link is down
+  always_ff @(posedge clk_i) begin
+    if (!carry_i) begin
+      for (int i = 0; i < MaxLatency; i++) begin
+        flit_line[i] <= '0;
+        credit_line[i] <= '0;
+      end
+    end else begin
+      flit_line[0] <= flit_enters ? flit_i : '0;
+      credit_line[0] <= credit_enters ? credit_i : '0;
+      for (int i = 1; i < MaxLatency; i++) begin
+        flit_line[i] <= flit_line[i-1];
+        credit_line[i] <= credit_line[i-1];
+      end
+    end
+  end
+
+  // Hop monitor and framing state
+  always @(posedge clk_i) begin
+    if (flit_enters) kz_tb_pkg::link_flit(SendNode, SendPort, flit_i);
+    if (carried && !carry_i) kz_tb_pkg::link_dropped(SendNode, SendPort);
+    carried <= carry_i;
+  end
+
+  // Pin rules and the credit account of the sender
+  always @(posedge clk_i) begin
+    int unsigned up_now;
+    up_now = send_up_i ? send_up_cycles + 1 : 0;
+    send_up_cycles <= (up_now > 100000) ? 100000 : up_now;
+    send_down_cycles <= send_up_i ? 0 : send_down_cycles + 1;
+    recv_down_cycles <= recv_up_i ? 0 : recv_down_cycles + 1;
+
+    if (flit_i.valid === 1'b1 && !send_up_i && send_down_cycles > FallGrace)
+      kz_tb_pkg::link_error(SendNode, SendPort, "flit sent while link_up is low");
+    if (credit_i.credit != '0 && !recv_up_i && recv_down_cycles > FallGrace)
+      kz_tb_pkg::link_error(SendNode, SendPort, "credit returned while link_up is low at the receiver");
+    if (credit_o.credit != '0 && up_now <= EarlyCredit)
+      kz_tb_pkg::link_error(SendNode, SendPort,
+                            $sformatf("credit reached the sender %0d cycles after its link_up rose",
+                                      up_now));
+
+    if (!carry_i) begin
+      balance <= '{0, 0, 0};
+    end else begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        int next;
+        next = balance[lane] + int'(credit_o.credit[lane]);
+        if (flit_enters && int'(flit_i.lane) == lane) next--;
+        if (next < 0)
+          kz_tb_pkg::link_error(SendNode, SendPort,
+                                $sformatf("flit sent on lane %0d without a credit", lane));
+        if (next > LaneDepth[lane])
+          kz_tb_pkg::link_error(SendNode, SendPort,
+                                $sformatf("lane %0d holds %0d credits for %0d slots", lane, next,
+                                          LaneDepth[lane]));
+        balance[lane] <= next;
+      end
+    end
+    if (flit_enters) sent <= sent + 1;
+  end
+endmodule

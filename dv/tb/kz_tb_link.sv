@@ -1,0 +1,83 @@
+// Link between two router ports: link_up at each end, with optional skew, and both directions
+module kz_tb_link
+  import kz_pkg::*;
+#(
+  parameter int NodeA = 0,
+  parameter int PortA = 1,
+  parameter int NodeB = 0,
+  parameter int PortB = 2
+) (
+  input  logic        clk_i,
+  input  logic        fail_i,
+  input  logic        ready_a_i,
+  input  logic        ready_b_i,
+  input  int unsigned skew_a_i,
+  input  int unsigned skew_b_i,
+  input  int unsigned latency_ab_i,
+  input  int unsigned latency_ba_i,
+
+  input  kz_flit_t    flit_a_i,
+  input  kz_credit_t  credit_a_i,
+  output kz_flit_t    flit_a_o,
+  output kz_credit_t  credit_a_o,
+  output logic        link_up_a_o,
+  output int          credits_a_o [NumLanes],
+  output int unsigned flits_a_o,
+
+  input  kz_flit_t    flit_b_i,
+  input  kz_credit_t  credit_b_i,
+  output kz_flit_t    flit_b_o,
+  output kz_credit_t  credit_b_o,
+  output logic        link_up_b_o,
+  output int          credits_b_o [NumLanes],
+  output int unsigned flits_b_o
+);
+  logic        physical;
+  int unsigned rise_cycles = 0;
+
+  // Both ends fall together, each rises its own skew after the link comes up
+  assign physical = ready_a_i === 1'b1 && ready_b_i === 1'b1 && fail_i !== 1'b1;
+  assign link_up_a_o = physical && rise_cycles >= skew_a_i;
+  assign link_up_b_o = physical && rise_cycles >= skew_b_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!physical) rise_cycles <= 0;
+    else if (rise_cycles < 1000) rise_cycles <= rise_cycles + 1;
+  end
+
+  kz_tb_channel #(
+    .SendNode(NodeA),
+    .SendPort(PortA)
+  ) u_a_to_b (
+    .clk_i,
+    .carry_i         (physical),
+    .send_up_i       (link_up_a_o),
+    .recv_up_i       (link_up_b_o),
+    .latency_i       (latency_ab_i),
+    .credit_latency_i(latency_ba_i),
+    .flit_i          (flit_a_i),
+    .flit_o          (flit_b_o),
+    .credit_i        (credit_b_i),
+    .credit_o        (credit_a_o),
+    .credits_o       (credits_a_o),
+    .flits_o         (flits_a_o)
+  );
+
+  kz_tb_channel #(
+    .SendNode(NodeB),
+    .SendPort(PortB)
+  ) u_b_to_a (
+    .clk_i,
+    .carry_i         (physical),
+    .send_up_i       (link_up_b_o),
+    .recv_up_i       (link_up_a_o),
+    .latency_i       (latency_ba_i),
+    .credit_latency_i(latency_ab_i),
+    .flit_i          (flit_b_i),
+    .flit_o          (flit_a_o),
+    .credit_i        (credit_a_i),
+    .credit_o        (credit_b_o),
+    .credits_o       (credits_b_o),
+    .flits_o         (flits_b_o)
+  );
+endmodule

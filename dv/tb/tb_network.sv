@@ -1,0 +1,207 @@
+// Torus of routers with link models, driven by the network test environment
+
+`ifndef KZ_TB_KX
+`define KZ_TB_KX 4
+`endif
+`ifndef KZ_TB_KY
+`define KZ_TB_KY 4
+`endif
+`ifndef KZ_TB_KZ
+`define KZ_TB_KZ 1
+`endif
+
+module tb_network;
+  import kz_pkg::*;
+
+  localparam int RadixX = `KZ_TB_KX;
+  localparam int RadixY = `KZ_TB_KY;
+  localparam int RadixZ = `KZ_TB_KZ;
+  localparam int Nodes = RadixX * RadixY * RadixZ;
+  localparam int Ends = Nodes * NumNetPorts;
+
+  // Index of the neighbour in the plus direction of one dimension, x fastest
+  function automatic int plus_neighbour(int index, int dim);
+    int x = index % RadixX;
+    int y = (index / RadixX) % RadixY;
+    int z = index / (RadixX * RadixY);
+    case (dim)
+      0: x = (x + 1) % RadixX;
+      1: y = (y + 1) % RadixY;
+      default: z = (z + 1) % RadixZ;
+    endcase
+    return x + RadixX * (y + RadixY * z);
+  endfunction
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  kz_tb_net_if net_if (.clk_i(clk));
+
+  initial net_if.cycle = 0;
+  always @(posedge clk) net_if.cycle <= net_if.cycle + 1;
+
+  // Link ends, index * 6 + port - 1
+  kz_flit_t   end_flit_out  [Ends];
+  kz_flit_t   end_flit_in   [Ends];
+  kz_credit_t end_credit_out[Ends];
+  kz_credit_t end_credit_in [Ends];
+  logic       end_link_up   [Ends];
+  logic       end_ready     [Ends];
+
+  // Routers
+  for (genvar n = 0; n < Nodes; n++) begin : g_node
+    kz_tb_node_if node_if (.clk_i(clk));
+
+    kz_flit_t   [NumNetPorts-1:0] flit_in;
+    kz_flit_t   [NumNetPorts-1:0] flit_out;
+    kz_credit_t [NumNetPorts-1:0] credit_in;
+    kz_credit_t [NumNetPorts-1:0] credit_out;
+    logic       [NumNetPorts-1:0] link_up;
+    logic       [NumNetPorts-1:0] ready;
+
+    always_comb begin
+      for (int p = 0; p < NumNetPorts; p++) begin
+        flit_in[p] = end_flit_in[n*NumNetPorts+p];
+        credit_in[p] = end_credit_in[n*NumNetPorts+p];
+        link_up[p] = end_link_up[n*NumNetPorts+p];
+      end
+    end
+
+    for (genvar p = 0; p < NumNetPorts; p++) begin : g_port
+      assign end_flit_out[n*NumNetPorts+p] = flit_out[p];
+      assign end_credit_out[n*NumNetPorts+p] = credit_out[p];
+      assign end_ready[n*NumNetPorts+p] = ready[p];
+      assign net_if.link_up[n*NumNetPorts+p] = end_link_up[n*NumNetPorts+p];
+    end
+
+    kz_router u_router (
+      .clk_i        (clk),
+      .rst_ni       (node_if.rst_n),
+      .net_flit_i   (flit_in),
+      .net_credit_o (credit_out),
+      .net_flit_o   (flit_out),
+      .net_credit_i (credit_in),
+      .net_link_up_i(link_up),
+      .net_ready_o  (ready),
+      .ingress_req_i(node_if.ingress_req),
+      .ingress_rsp_o(node_if.ingress_rsp),
+      .egress_req_o (node_if.egress_req),
+      .egress_rsp_i (node_if.egress_rsp),
+      .apb_req_i    (node_if.apb_req),
+      .apb_rsp_o    (node_if.apb_rsp),
+      .irq_o        (node_if.irq)
+    );
+
+    initial kz_tb_pkg::node_vif[n] = node_if;
+
+    // Nothing leaves a router, and no transfer completes, while it is in reset
+    int unsigned reset_cycles = 0;
+    always @(posedge clk) begin
+      reset_cycles <= node_if.rst_n === 1'b1 ? 0 : reset_cycles + 1;
+      if (reset_cycles > 0 && node_if.rst_n !== 1'b1) begin
+        if (node_if.ingress_rsp.tready !== 1'b0 || node_if.egress_req.tvalid !== 1'b0 ||
+            node_if.apb_rsp.pready !== 1'b0 || ready !== '0)
+          kz_tb_pkg::tb_error($sformatf("node index %0d in reset: TREADY %b TVALID %b PREADY %b ready %b",
+                                        n, node_if.ingress_rsp.tready, node_if.egress_req.tvalid,
+                                        node_if.apb_rsp.pready, ready));
+        for (int p = 0; p < NumNetPorts; p++)
+          if (flit_out[p].valid !== 1'b0 || credit_out[p].credit !== '0)
+            kz_tb_pkg::tb_error($sformatf("node index %0d port %0d sends in reset", n, p + 1));
+      end
+    end
+  end
+
+  // Links, each built from the plus port of its lower node
+  for (genvar n = 0; n < Nodes; n++) begin : g_link
+    for (genvar dim = 0; dim < 3; dim++) begin : g_dim
+      localparam int Radix = dim == 0 ? RadixX : (dim == 1 ? RadixY : RadixZ);
+      localparam int PlusPort = 2 * dim + 1;
+      localparam int PlusEnd = n * NumNetPorts + PlusPort - 1;
+      localparam int MinusEnd = n * NumNetPorts + PlusPort;
+
+      if (Radix > 1) begin : g_built
+        localparam int Peer = plus_neighbour(n, dim);
+        localparam int PeerEnd = Peer * NumNetPorts + PlusPort;
+
+        kz_tb_link #(
+          .NodeA(n),
+          .PortA(PlusPort),
+          .NodeB(Peer),
+          .PortB(PlusPort + 1)
+        ) u_link (
+          .clk_i       (clk),
+          .fail_i      (net_if.fail[PlusEnd] || net_if.fail[PeerEnd]),
+          .ready_a_i   (end_ready[PlusEnd]),
+          .ready_b_i   (end_ready[PeerEnd]),
+          .skew_a_i    (net_if.skew[PlusEnd]),
+          .skew_b_i    (net_if.skew[PeerEnd]),
+          .latency_ab_i(net_if.latency[PlusEnd]),
+          .latency_ba_i(net_if.latency[PeerEnd]),
+          .flit_a_i    (end_flit_out[PlusEnd]),
+          .credit_a_i  (end_credit_out[PlusEnd]),
+          .flit_a_o    (end_flit_in[PlusEnd]),
+          .credit_a_o  (end_credit_in[PlusEnd]),
+          .link_up_a_o (end_link_up[PlusEnd]),
+          .credits_a_o (net_if.credits[PlusEnd]),
+          .flits_a_o   (net_if.flits[PlusEnd]),
+          .flit_b_i    (end_flit_out[PeerEnd]),
+          .credit_b_i  (end_credit_out[PeerEnd]),
+          .flit_b_o    (end_flit_in[PeerEnd]),
+          .credit_b_o  (end_credit_in[PeerEnd]),
+          .link_up_b_o (end_link_up[PeerEnd]),
+          .credits_b_o (net_if.credits[PeerEnd]),
+          .flits_b_o   (net_if.flits[PeerEnd])
+        );
+        assign net_if.built[PlusEnd] = 1'b1;
+        assign net_if.built[MinusEnd] = 1'b1;
+      end else begin : g_absent
+        // Absent dimension: its ports never come up
+        assign end_flit_in[PlusEnd] = '0;
+        assign end_flit_in[MinusEnd] = '0;
+        assign end_credit_in[PlusEnd] = '0;
+        assign end_credit_in[MinusEnd] = '0;
+        assign end_link_up[PlusEnd] = 1'b0;
+        assign end_link_up[MinusEnd] = 1'b0;
+        assign net_if.built[PlusEnd] = 1'b0;
+        assign net_if.built[MinusEnd] = 1'b0;
+      end
+    end
+  end
+
+  function automatic void finish_test();
+    if (kz_tb_pkg::scoreboard != null) kz_tb_pkg::scoreboard.summary();
+    if (kz_tb_pkg::error_count == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", kz_tb_pkg::error_count);
+    $finish;
+  endfunction
+
+  // The testbench's own cycle limit
+  int unsigned max_cycles = 400000;
+  always @(posedge clk)
+    if (net_if.cycle == max_cycles) begin
+      kz_tb_pkg::tb_error($sformatf("cycle limit of %0d reached", max_cycles));
+      finish_test();
+    end
+
+  initial begin
+    static string test_name = "smoke";
+    kz_tb_pkg::kz_tb_env env;
+    kz_tb_pkg::kz_tb_tests tests;
+
+    kz_tb_pkg::net_vif = net_if;
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+
+    // The generated blocks hand over their interfaces at time 0
+    #0.1;
+    env = new(RadixX, RadixY, RadixZ);
+    tests = new(env);
+    fork
+      env.run_agents();
+    join_none
+    $display("test %s on a %0dx%0dx%0d network, detour table %0d, control relay %0d", test_name,
+             RadixX, RadixY, RadixZ, KzDefaultCfg.DetourTable, KzDefaultCfg.ControlRelay);
+    tests.run(test_name);
+    finish_test();
+  end
+endmodule
