@@ -1,0 +1,117 @@
+# Kolwezi-RTR
+
+Kolwezi-RTR is a seven-port, fault-tolerant adaptive router for a 3D-torus
+chip-to-chip fabric of up to 4,096 nodes (16-ary 3-cube), written in
+SystemVerilog. It moves 128-bit flits over an adaptive and an escape virtual
+channel per port plus a one-slot control lane, recovers from deadlock over
+up*/down* escape routes, and keeps two table banks so that firmware can load a
+new table epoch while the old one is in use.
+
+```
+                +---------------------------------------------------------------+
+   APB4 ------->| kz_regs ---- kz_reconfig_ctrl ---- kz_route_table            |
+                |                                   (2 x 4,096 x 18 SRAM,     |
+                |                                    dead-node bitmap)        |
+                |                                          |                  |
+                |                                   kz_route_lookup           |
+                |                                          |                  |
+   X+ X- Y+ --->| kz_input_port x7 ------+---------- kz_allocator -------+    |
+   Y- Z+ Z-     |  (16 adaptive, 10      |          (VC + switch, dead- |    |
+                |   escape, 1 control,   |           lock detector)    |    |
+   AXI-Stream ->|   kz_route_minimal)    +--------> kz_crossbar -> kz_output_port x7 --> X+ .. Z-
+   ingress      |  kz_local_if ingress                                       |     --> egress
+                |  kz_local_if egress <------------------------------------ port 0   AXI-Stream
+                +---------------------------------------------------------------+
+```
+
+## Features
+
+The table below lists what this release contains. Features of the specification
+that are not built yet are in the known-issues list.
+
+| Feature | State |
+|---|---|
+| Seven ports, 128-bit flits, adaptive (16), escape (10) and control (1) lanes with per-lane credits | built |
+| Minimal fully adaptive routing with programmable radix per dimension | built |
+| Detour table inside fault regions, up*/down* escape tables, two banks with epochs | built |
+| Deadlock recovery onto the escape lane by blocked-head threshold and hop budget | built |
+| Dead-node bitmap with discard at lookup and at ingress | built |
+| Link hold and settle timing for link_up skew, per-port ready output | built |
+| AXI4-Stream ingress (cut-through, first-beat framing) and egress (store-and-forward per lane) | built |
+| APB4 registers, bank commands, table and bitmap ports, counters | built |
+
+## Layout
+
+| Folder | Content |
+|---|---|
+| `rtl/` | RTL, one module per file, file list `rtl/kz_router.f` |
+| `dv/` | unit testbenches (`dv/unit`), network testbench (`dv/tb`), mutants, test inputs |
+| `doc/` | interface specification, microarchitecture, design review, epoch protocol |
+| `model/` | Murphi models of the table-epoch protocol |
+| `syn/` | timing constraints |
+| `sw/include/` | C register header |
+| `tools/` | everything that names the team's tools; see `tools/README.rst` |
+
+## Running
+
+The test command is `make ci`, which runs lint, the synthesis lint (`elab`),
+the unit and network tests and the mutants of the units that have joined.
+`make synth` synthesizes and times the full router, and `make model` runs the
+Murphi models.
+
+## Measured results
+
+Each figure names the make target that measured it. Simulation figures are from
+the team simulator with fixed seeds.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Zero-load head latency per hop, outside a fault region | 4 cycles | 4 cycles on all 61 hops of 4x4x1 and all 83 of 4x4x4 | `make perf` |
+| Zero-load head latency per hop, inside a fault region | 5 cycles | 5 cycles on all 7 table hops (4x4x1, one failed link) | `make perf` |
+| Accepted throughput, 4x4x4 uniform random, 1 to 9 flits, no fault | at least 0.5 flits/node/cycle | 0.506 at 0.5 offered, saturating near 0.70 | `make perf` |
+| Accepted throughput, 4x4x4, one failed link at fault distance 1 | at least 0.4 | 0.497 at 0.5 offered, saturating near 0.68 | `make perf` |
+| Back-to-back one-flit packets on one lane | 1 flit/cycle | 1 flit/cycle | `make test-net` (`back_to_back`) |
+| Simulation speed of one router | | about 41,000 cycles/s in either simulator; 4x4x4 at 178 network cycles/s | `make perf` |
+| Synthesis, ASAP7 slow corner, 1.876 ns | no negative slack | worst setup slack +9.6 ps, no failing path | `make synth` |
+| Cells and area | | 184,538 cells (45,291 registers, 2 SRAM macros), 34,480 um2 | `make synth` |
+
+The synthesis figure uses ideal clocks and wires by fan-out. The worst path is
+the APB address decode into the table index register. The cell count is well
+above the plan's estimate of about 110,000, mostly in the input port buffers
+and packet records (34,755 registers).
+
+CI (`.ci/run`) takes about three minutes on eight cores. It runs lint and the
+synthesis lint on the three builds, 9 unit testbenches, 20 network tests on
+4x4x1 and 4x4x4 and the three builds, and the 30 mutants of the mutant table.
+The network testbench also builds and runs in Verilator (`make
+test-net-verilator`), which is not part of CI because its build takes several
+minutes per network size.
+
+## Known issues
+
+Features of the specification that are not built yet:
+
+- Link-fault handling inside the router: the poisoned tail synthesized when a
+  link drops in mid-packet, the drain of an output whose link dropped, and the
+  re-routing of a head allocated to an output whose link dropped. Until it
+  exists, an escape or control head holding an output lane on a dropped link
+  waits for the link to return, and a flit switched in the cycle a link drops is
+  lost with its credit.
+- Retire, the resident and event counters for the drain check, and the escape
+  timeout during an epoch change. Retire is refused with PSLVERR, so a second
+  epoch change cannot be completed.
+- Control messages with the mailbox and the hardware relay. Control-lane flits
+  are routed like escape flits and delivered on egress with the control bit.
+- Injection throttling during an epoch change, the reinjection storage rule and
+  the exemption of reinjected packets from throttling.
+- The event FIFO and the interrupt; `irq_o` is held low.
+- `make pnr`, the coverage target and the formal target.
+
+Defects and weaknesses:
+
+- Clearing `CTRL.enable` while the local node has part of a packet in the local
+  input buffer leaves that lane's packet open, and the next local packet is
+  joined to it. This is fixed by the poisoned tail on link drop above.
+- A write that clears a counter can lose an event counted in the same cycles.
+- The one-flit saturation figure inside a fault region and the escape and
+  control lane rates are documented in the design review but not measured yet.
