@@ -51,8 +51,9 @@ test name is given only where that test exists and exercises the case.
        slots on a rise and incremented per freed slot. Headless flits and
        flits without credit are discarded and counted, and their credits
        returned.
-     - Input port unit test (pending counters, headless and no-credit
-       discards). Drain is not built yet.
+     - Input port unit test ``unit_input_port`` (pending counters, headless
+       and no-credit discards); network test ``link_skew``. Drain is not built
+       yet.
    * - R4
      - High
      - A recovering head reads bank A, firmware commits before it leaves, and
@@ -61,8 +62,9 @@ test name is given only where that test exists and exercises the case.
        counts go wrong.
      - The lookup returns the bank and epoch with the entry, both are kept in
        the packet's route state, and the stamp, phase and counts use them.
-     - Epoch pipeline model (``make model``); lookup unit test (stored bank
-       and epoch).
+     - Lookup unit test ``unit_route_lookup`` (stored bank and epoch);
+       network test ``recovery`` (up*/down* order and epoch stamps). The epoch
+       pipeline model is not finished.
    * - R5
      - High
      - Firmware writes only changed entries into a free bank whose contents are
@@ -87,7 +89,7 @@ test name is given only where that test exists and exercises the case.
      - Only the FIFO write hangs off the pins. Route compute and lookup
        arbitration work from the registered head in the next cycle, with
        speculative switch allocation keeping the latency at 4 and 5.
-     - Zero-load latency tests; ``make synth``
+     - Network tests ``latency`` and ``latency_region``; ``make synth``
    * - R8
      - High
      - With one lookup per bank per cycle, a region router carrying only
@@ -95,7 +97,8 @@ test name is given only where that test exists and exercises the case.
        near 0.25.
      - No change: the bank size is the specification's. The throughput targets
        use lengths of 1 to 9 flits, and the one-flit limit is documented.
-     - Throughput measurement with the 1 to 9 mix
+     - ``make perf`` (throughput with the 1 to 9 mix); the one-flit figure is
+       not measured yet
    * - R9
      - High
      - VC allocation ran only after the previous tail had crossed, leaving idle
@@ -104,7 +107,8 @@ test name is given only where that test exists and exercises the case.
      - The output lane is released on the tail's switch grant, and the next
        packet allocates in the following cycle with speculative switch
        allocation.
-     - Back-to-back one-flit packet test
+     - Network test ``back_to_back``; allocator unit test
+       ``unit_allocator``
    * - R10
      - High
      - A head holding an output lane gets its switch grant in the same cycle as
@@ -113,7 +117,8 @@ test name is given only where that test exists and exercises the case.
      - The allocator owns the decision. The detector releases a lane only when
        the head has no grant, and any grant clears the counter. A packet never
        holds two output lanes (assertion).
-     - Allocator unit test of the coincidence; assertion in every simulation
+     - Allocator unit test ``unit_allocator`` (both orders of the
+       coincidence); assertion in every simulation
    * - R11
      - Medium
      - Egress backpressure holds an adaptive head routed to port 0 past the
@@ -121,7 +126,7 @@ test name is given only where that test exists and exercises the case.
        and is ejected at its own destination.
      - Destination-is-self is checked first on every lane, and a head routed to
        port 0 never counts as blocked.
-     - Egress backpressure test with a low threshold
+     - Network test ``egress_backpressure``
    * - R12
      - Medium
      - The credit loop of 2L + 6 cycles lets one escape lane reach only 56 to
@@ -144,7 +149,7 @@ test name is given only where that test exists and exercises the case.
        to port 0 never count as blocked, so the deadlock is permanent.
      - A packet from port 0 requests an output only once its tail is in the
        local input buffer, which holds a whole packet.
-     - Input port unit test (port 0 waits for the tail)
+     - Input port unit test ``unit_input_port`` (port 0 waits for the tail)
    * - C2
      - High
      - The two ends of a link see ``link_up`` rise some cycles apart. The early
@@ -154,7 +159,7 @@ test name is given only where that test exists and exercises the case.
        ``link_up`` has been high for 32 cycles and sends 16 cycles later, so
        the far end is always listening first, and stale traffic from before a
        drop is never counted.
-     - Link skew network test
+     - Network test ``link_skew``
    * - C3
      - High
      - After a router reset in mid-packet the user keeps the next beat valid,
@@ -163,7 +168,8 @@ test name is given only where that test exists and exercises the case.
      - TUSER carries a first-beat bit in both directions. Ingress drops beats
        until one has it, and on egress it tells the user to drop an unfinished
        packet.
-     - Local interface unit test (missing first bit, reset in mid-packet)
+     - Local interface unit test ``unit_local_if`` (missing first bit, reset
+       in mid-packet)
    * - C4
      - High
      - Nothing tells the link layer that a router is in reset or not yet
@@ -171,7 +177,7 @@ test name is given only where that test exists and exercises the case.
        never advertised or doubled at enable.
      - ``net_ready_o`` is low from reset until the router is enabled, and the
        link layer must hold ``link_up`` low at both ends while it is low.
-     - Network reset test
+     - Network test ``reset_traffic``
    * - C5
      - Medium
      - A user with a finite reinjection buffer stops accepting egress while it
