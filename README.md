@@ -71,7 +71,7 @@ the team simulator with fixed seeds.
 | Accepted throughput, 4x4x4 uniform random, 1 to 9 flits, no fault | at least 0.5 flits/node/cycle | 0.506 at 0.5 offered, saturating near 0.70 | `make perf` |
 | Accepted throughput, 4x4x4, one failed link at fault distance 1 | at least 0.4 | 0.497 at 0.5 offered, saturating near 0.68 | `make perf` |
 | Back-to-back one-flit packets on one lane | 1 flit/cycle | 1 flit/cycle | `make test-net` (`back_to_back`) |
-| Simulation speed of one router | | about 41,000 cycles/s in either simulator; 4x4x4 at 178 network cycles/s | `make perf` |
+| Simulation speed of one router | | about 40,000 cycles/s in the team simulator, 31,000 to 42,000 in Verilator; 4x4x4 at 67 to 188 network cycles/s on a loaded machine | `make perf` |
 | Synthesis, ASAP7 slow corner, 1.876 ns | no negative slack | worst setup slack +9.6 ps, no failing path | `make synth` |
 | Cells and area | | 184,538 cells (45,291 registers, 2 SRAM macros), 34,480 um2 | `make synth` |
 
@@ -83,9 +83,9 @@ and packet records (34,755 registers).
 CI (`.ci/run`) takes about three minutes on eight cores. It runs lint and the
 synthesis lint on the three builds, 9 unit testbenches, 20 network tests on
 4x4x1 and 4x4x4 and the three builds, and the 30 mutants of the mutant table.
-The network testbench also builds and runs in Verilator (`make
-test-net-verilator`), which is not part of CI because its build takes several
-minutes per network size.
+The same 20 network tests also pass in Verilator (`make test-net-verilator`),
+which is not part of CI because its builds take 7 minutes for 4x4x1 and 21 to
+44 minutes for 4x4x4.
 
 ## Known issues
 
@@ -113,5 +113,11 @@ Defects and weaknesses:
   input buffer leaves that lane's packet open, and the next local packet is
   joined to it. This is fixed by the poisoned tail on link drop above.
 - A write that clears a counter can lose an event counted in the same cycles.
+- The credit loop measures 19 cycles on a 6-cycle link against the plan's
+  2L + 6 = 18, so the adaptive lane reaches about 0.86 flits per cycle there
+  instead of full rate. The back-to-back test uses 4-cycle links.
+- A reset of one router alone under traffic is not tested, because its
+  neighbours need the link-fault handling above. The network test
+  `reset_traffic` resets every router together.
 - The one-flit saturation figure inside a fault region and the escape and
   control lane rates are documented in the design review but not measured yet.
