@@ -2,9 +2,10 @@
 //
 // Flits go into a flop FIFO, and every head takes a record in a ring of packet
 // records that keeps its routing header and, once computed, its route. The front
-// register shows the next flit not yet granted with its packet's route. It is
-// built a cycle ahead from registered state, this cycle's writes and the grant,
-// so the allocator never sees a mux through the ring. A granted flit leaves the
+// register is built a cycle ahead from registered state, with the grant only
+// choosing between the prepared outcomes, so the input pins reach nothing but
+// the writes. A flit written into a lane with nothing else to show is presented
+// the next cycle from a copy of its framing instead. A granted flit leaves the
 // FIFO in the next cycle, and a packet routed for discard is dropped one flit per
 // cycle instead and never shown.
 module kz_input_lane
@@ -23,9 +24,10 @@ module kz_input_lane
   input  logic                         write_poison_i,
   input  logic         [DataWidth-1:0] write_data_i,
   input  node_t                        write_dest_i,
-  input  hops_t                        write_hops_i,
   input  logic                         write_phase_i,
   input  epoch_t                       write_epoch_i,
+  input  logic                         write_at_self_i,
+  input  logic                         write_over_budget_i,
   output logic                         head_accept_o,
   output logic         [ PtrWidth-1:0] head_packet_o,
   output logic                         error_o,
@@ -35,6 +37,8 @@ module kz_input_lane
   // Packet records
   input  logic         [ PtrWidth-1:0] read_packet_i,
   output kz_header_t                   read_header_o,
+  output logic                         read_at_self_o,
+  output logic                         read_over_budget_o,
   output logic         [ PtrWidth-1:0] front_packet_o,
   output node_t                        front_dest_o,
   input  logic                         compute_valid_i,
@@ -66,12 +70,14 @@ module kz_input_lane
     logic [DataWidth-1:0] data;
   } slot_t;
 
-  // Only the fields that route compute reads are kept
+  // Only the fields that route compute reads are kept, with the port's self and
+  // hop budget compares in place of the hop count
   typedef struct packed {
     node_t  dest;
-    hops_t  hops;
     logic   phase;
     epoch_t epoch;
+    logic   at_self;
+    logic   over_budget;
   } packet_header_t;
 
   typedef struct packed {
@@ -115,6 +121,15 @@ module kz_input_lane
   logic                       front_complete_q;
   logic                       grant_q;
 
+  // Last cycle's write, as the front sees it
+  logic                       head_written_q;
+  logic                       body_written_q;
+  logic                       tail_written_q;
+  logic                       show_write_q;
+  logic                       show_body_q;
+  logic                       tail_to_front_q;
+  logic                       tail_unblocks_q;
+
   // Credits
   count_t                     pending_q;
   logic                       tx_live_q;
@@ -135,15 +150,44 @@ module kz_input_lane
   assign head_accept_o = head_accept;
   assign head_packet_o = packet_write_q;
 
+  // Front as shown this cycle. When the lane had nothing to show, the front
+  // register holds no flit and last cycle's write, if any, takes its place. The
+  // route and the routed flag always come from the register: a write never
+  // changes the route, and a new head can only be shown from an empty lane,
+  // whose register is unrouted.
+  logic         shown_write;
+  logic         shown_head;
+  logic         body_tail_written;
+  framing_t     current_framing;
+  logic         current_complete;
+  kz_vc_front_t current_front;
+
+  assign shown_write = show_write_q && (head_written_q || body_written_q);
+  assign shown_head = show_write_q && head_written_q;
+  assign body_tail_written = body_written_q && tail_written_q;
+  assign current_framing = shown_write ? '{head: head_written_q, tail: tail_written_q} :
+      '{head: front_q.head, tail: front_q.tail};
+  assign current_complete = shown_head ? tail_written_q :
+      front_complete_q || (body_tail_written && tail_to_front_q);
+
+  // A body is shown unless its packet is discarded, which the front state
+  // already knows, so the valid flag is a few gates on registers
+  always_comb begin
+    current_front       = front_q;
+    current_front.head  = current_framing.head;
+    current_front.tail  = current_framing.tail;
+    current_front.valid = front_q.valid ||
+        (shown_head && (!WaitForTail || tail_written_q)) || (show_body_q && body_written_q) ||
+        (WaitForTail && body_tail_written && tail_unblocks_q);
+  end
+
+  assign front_o = current_front;
+
   // Grant and drop
   logic drop;
-  logic advance;
-  logic advance_tail;
   logic pop;
 
   assign drop = !grant_q && (ungranted_q != '0) && front_q.routed && front_q.route.discard;
-  assign advance = grant_i || drop;
-  assign advance_tail = advance && front_q.tail;
   assign pop = grant_q || drop;
 
   // FIFO
@@ -175,6 +219,44 @@ module kz_input_lane
   assign pop_poison_o = pop_slot.poison;
   assign pop_data_o = pop_slot.data;
 
+  // Pointers and counts with the front flit staying and leaving. A dropped flit
+  // leaves early in the cycle, so the grant, which arrives late, only picks
+  // between the leaving value and the value without a grant.
+  ptr_t   front_ptr_advance;
+  ptr_t   front_ptr_idle;
+  count_t ungranted_up;
+  count_t ungranted_down;
+  count_t ungranted_hold;
+  count_t ungranted_advance;
+  count_t ungranted_idle;
+  ptr_t   next_packet;
+  ptr_t   front_packet_advance;
+  ptr_t   front_packet_idle;
+  count_t packets_up;
+  count_t packets_down;
+  count_t packets_hold;
+  count_t packets_advance;
+  count_t packets_idle;
+
+  assign front_ptr_advance = next_ptr(front_ptr_q);
+  assign front_ptr_idle = drop ? front_ptr_advance : front_ptr_q;
+  assign ungranted_up = ungranted_q + 1'b1;
+  assign ungranted_down = ungranted_q - 1'b1;
+  assign ungranted_hold = accept ? ungranted_up : ungranted_q;
+  assign ungranted_advance = accept ? ungranted_q : ungranted_down;
+  assign ungranted_idle = drop ? ungranted_advance : ungranted_hold;
+
+  // A packet leaves with its tail
+  assign next_packet = next_ptr(front_packet_q);
+  assign front_packet_advance = current_framing.tail ? next_packet : front_packet_q;
+  assign front_packet_idle = drop ? front_packet_advance : front_packet_q;
+  assign packets_up = packet_count_q + 1'b1;
+  assign packets_down = packet_count_q - 1'b1;
+  assign packets_hold = head_accept ? packets_up : packet_count_q;
+  assign packets_advance = !current_framing.tail ? packets_hold :
+      head_accept ? packet_count_q : packets_down;
+  assign packets_idle = drop ? packets_advance : packets_hold;
+
   // Flit pointers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -188,19 +270,15 @@ module kz_input_lane
         framing_q[write_ptr_q] <= '{head: write_head_i, tail: write_tail_i};
         write_ptr_q <= next_ptr(write_ptr_q);
       end
-      if (advance) begin
-        front_ptr_q <= next_ptr(front_ptr_q);
-      end
-      ungranted_q <= ungranted_q - count_t'(advance) + count_t'(accept);
+      front_ptr_q <= grant_i ? front_ptr_advance : front_ptr_idle;
+      ungranted_q <= grant_i ? ungranted_advance : ungranted_idle;
       grant_q <= grant_i;
     end
   end
 
   // Packet ring
-  ptr_t next_packet;
   logic body_tail_accept;
 
-  assign next_packet = next_ptr(front_packet_q);
   assign body_tail_accept = tail_accept && !write_head_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -215,10 +293,8 @@ module kz_input_lane
         packet_write_q <= next_ptr(packet_write_q);
         last_packet_q  <= packet_write_q;
       end
-      if (advance_tail) begin
-        front_packet_q <= next_packet;
-      end
-      packet_count_q <= packet_count_q + count_t'(head_accept) - count_t'(advance_tail);
+      front_packet_q <= grant_i ? front_packet_advance : front_packet_idle;
+      packet_count_q <= grant_i ? packets_advance : packets_idle;
       if (accept) begin
         open_q <= !write_tail_i;
       end
@@ -230,9 +306,10 @@ module kz_input_lane
     if (head_accept) begin
       header_q[packet_write_q] <= '{
           dest: write_dest_i,
-          hops: write_hops_i,
           phase: write_phase_i,
-          epoch: write_epoch_i
+          epoch: write_epoch_i,
+          at_self: write_at_self_i,
+          over_budget: write_over_budget_i
       };
     end
   end
@@ -270,10 +347,11 @@ module kz_input_lane
   always_comb begin
     read_header_o       = '0;
     read_header_o.dest  = header_q[read_packet_i].dest;
-    read_header_o.hops  = header_q[read_packet_i].hops;
     read_header_o.phase = header_q[read_packet_i].phase;
     read_header_o.epoch = header_q[read_packet_i].epoch;
   end
+  assign read_at_self_o = header_q[read_packet_i].at_self;
+  assign read_over_budget_o = header_q[read_packet_i].over_budget;
   assign front_packet_o = front_packet_q;
   assign front_dest_o   = header_q[front_packet_q].dest;
 
@@ -298,31 +376,30 @@ module kz_input_lane
     return view;
   endfunction
 
-  // Current packet after this cycle's writes
+  // A head held back only for want of its tail
+  function automatic logic waits_for_tail(input logic present, input logic head,
+                                          input packet_view_t packet);
+    return present && head && !(packet.routed && packet.route.discard) && !packet.complete;
+  endfunction
+
+  // Current packet, with this cycle's route writes
   packet_view_t hold_packet;
+  packet_view_t recover_packet;
 
   always_comb begin
-    hold_packet = '{routed: front_q.routed, route: front_q.route, complete: front_complete_q};
-    if (head_accept && (packet_count_q == '0)) begin
-      hold_packet.routed   = 1'b0;
-      hold_packet.complete = write_tail_i;
-    end else begin
-      if (compute_valid_i && compute_packet_i == front_packet_q) begin
-        hold_packet.route  = compute_route_i;
-        hold_packet.routed = 1'b1;
-      end else if (response_valid_i && response_packet_i == front_packet_q) begin
-        hold_packet.route  = response_route_i;
-        hold_packet.routed = 1'b1;
-      end else if (recover_i) begin
-        hold_packet.routed = 1'b0;
-      end
-      if (body_tail_accept && last_packet_q == front_packet_q) begin
-        hold_packet.complete = 1'b1;
-      end
+    hold_packet = '{routed: front_q.routed, route: front_q.route, complete: current_complete};
+    if (compute_valid_i && compute_packet_i == front_packet_q) begin
+      hold_packet.route  = compute_route_i;
+      hold_packet.routed = 1'b1;
+    end else if (response_valid_i && response_packet_i == front_packet_q) begin
+      hold_packet.route  = response_route_i;
+      hold_packet.routed = 1'b1;
     end
+    recover_packet = hold_packet;
+    recover_packet.routed = 1'b0;
   end
 
-  // Following packet after this cycle's writes
+  // Following packet, with this cycle's route writes
   packet_view_t following_packet;
 
   always_comb begin
@@ -340,56 +417,107 @@ module kz_input_lane
         following_packet.route  = response_route_i;
         following_packet.routed = 1'b1;
       end
-      if (body_tail_accept && last_packet_q == next_packet) begin
-        following_packet.complete = 1'b1;
-      end
-    end else if (head_accept) begin
-      following_packet.complete = write_tail_i;
     end
   end
 
-  // Front without and with a flit leaving this cycle
+  // Front without a flit leaving, after a recovery and with a flit leaving.
+  // This cycle's write is left out and shown from its copy next cycle.
   logic         hold_present;
-  framing_t     hold_framing;
   logic         advance_present;
-  framing_t     advance_framing;
+  framing_t     following_framing;
   packet_view_t advance_packet;
   kz_vc_front_t hold_front;
+  kz_vc_front_t recover_front;
   kz_vc_front_t advance_front;
 
-  // With no flit to show, the framing keeps a known value
-  framing_t     current_framing;
-  framing_t     write_framing;
-  framing_t     following_framing;
-  logic         more_flits;
-
-  assign current_framing = '{head: front_q.head, tail: front_q.tail};
-  assign write_framing = '{head: write_head_i, tail: write_tail_i};
+  assign hold_present = ungranted_q != '0;
+  assign advance_present = several(ungranted_q);
   assign following_framing = framing_q[next_ptr(front_ptr_q)];
-  assign more_flits = several(ungranted_q);
-  assign hold_present = (ungranted_q != '0) || accept;
-  assign hold_framing = (ungranted_q == '0 && accept) ? write_framing : current_framing;
-  assign advance_present = more_flits || accept;
-  assign advance_framing = (!more_flits && accept) ? write_framing : following_framing;
-  assign advance_packet = front_q.tail ? following_packet : hold_packet;
-  assign hold_front = front_view(hold_present, hold_framing, hold_packet);
-  assign advance_front = front_view(advance_present, advance_framing, advance_packet);
+  assign advance_packet = current_framing.tail ? following_packet : hold_packet;
+  assign hold_front = front_view(hold_present, current_framing, hold_packet);
+  assign recover_front = front_view(hold_present, current_framing, recover_packet);
+  assign advance_front = front_view(advance_present, following_framing, advance_packet);
 
-  // The grant arrives late and only picks between the two prepared views
+  // Where this cycle's write lands: shown as the front flit, or a body tail that
+  // completes the front packet
+  logic hold_tail_to_front;
+  logic advance_tail_to_front;
+
+  assign hold_tail_to_front = last_packet_q == front_packet_q;
+  assign advance_tail_to_front = current_framing.tail ?
+      several(packet_count_q) && (last_packet_q == next_packet) : hold_tail_to_front;
+
+  // Front state after the cycle, for each outcome
+  typedef struct packed {
+    kz_vc_front_t front;
+    logic         complete;
+    logic         show_write;
+    logic         show_body;
+    logic         tail_to_front;
+    logic         tail_unblocks;
+  } front_state_t;
+
+  front_state_t hold_state;
+  front_state_t recover_state;
+  front_state_t advance_state;
+  front_state_t idle_state;
+  front_state_t next_state;
+
+  assign hold_state = '{
+          front: hold_front,
+          complete: hold_packet.complete,
+          show_write: !hold_present,
+          show_body: !hold_present && !(hold_packet.routed && hold_packet.route.discard),
+          tail_to_front: hold_tail_to_front,
+          tail_unblocks: hold_tail_to_front &&
+              waits_for_tail(hold_present, current_framing.head, hold_packet)
+      };
+  assign recover_state = '{
+          front: recover_front,
+          complete: recover_packet.complete,
+          show_write: !hold_present,
+          show_body: !hold_present,
+          tail_to_front: hold_tail_to_front,
+          tail_unblocks: hold_tail_to_front &&
+              waits_for_tail(hold_present, current_framing.head, recover_packet)
+      };
+  assign advance_state = '{
+          front: advance_front,
+          complete: advance_packet.complete,
+          show_write: !advance_present,
+          show_body: !advance_present && !(advance_packet.routed && advance_packet.route.discard),
+          tail_to_front: advance_tail_to_front,
+          tail_unblocks: advance_tail_to_front &&
+              waits_for_tail(advance_present, following_framing.head, advance_packet)
+      };
+
+  // The grant and the recovery arrive late and only pick between prepared states
+  assign idle_state = drop ? advance_state : hold_state;
+  assign next_state = grant_i ? advance_state : recover_i ? recover_state : idle_state;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       front_q          <= '0;
       front_complete_q <= 1'b0;
-    end else if (advance) begin
-      front_q          <= advance_front;
-      front_complete_q <= advance_packet.complete;
+      head_written_q   <= 1'b0;
+      body_written_q   <= 1'b0;
+      tail_written_q   <= 1'b0;
+      show_write_q     <= 1'b0;
+      show_body_q      <= 1'b0;
+      tail_to_front_q  <= 1'b0;
+      tail_unblocks_q  <= 1'b0;
     end else begin
-      front_q          <= hold_front;
-      front_complete_q <= hold_packet.complete;
+      head_written_q   <= head_accept;
+      body_written_q   <= accept && !write_head_i;
+      tail_written_q   <= write_tail_i;
+      front_q          <= next_state.front;
+      front_complete_q <= next_state.complete;
+      show_write_q     <= next_state.show_write;
+      show_body_q      <= next_state.show_body;
+      tail_to_front_q  <= next_state.tail_to_front;
+      tail_unblocks_q  <= next_state.tail_unblocks;
     end
   end
-
-  assign front_o = front_q;
 
   // Pending credits
   logic   [CountWidth:0] pending_sum;
@@ -426,24 +554,31 @@ module kz_input_lane
   a_packet_count : assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(packet_count_q) <= Depth);
   a_grant_legal : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    grant_i |-> front_q.valid && (!front_q.head || front_q.routed));
+    grant_i |-> front_o.valid && (!front_o.head || front_o.routed));
   a_drop_not_granted : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    drop |-> !grant_i);
+    drop |-> !grant_i && !recover_i);
   a_recover_legal : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    recover_i |-> front_q.valid && front_q.head && front_q.routed && !grant_i);
+    recover_i |-> front_o.valid && front_o.head && front_o.routed && !grant_i);
   a_pop_is_granted_flit : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    grant_q |-> pop_slot.head == $past(front_q.head) && pop_slot.tail == $past(front_q.tail));
+    grant_q |-> pop_slot.head == $past(front_o.head) && pop_slot.tail == $past(front_o.tail));
   a_framing_copy : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (ungranted_q != '0) |-> front_q.head == framing_q[front_ptr_q].head &&
-                            front_q.tail == framing_q[front_ptr_q].tail);
+    (ungranted_q != '0) |-> current_framing == framing_q[front_ptr_q]);
+  a_write_shown_alone : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    show_write_q |-> !front_q.valid);
+  a_new_head_unrouted : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    shown_head |-> !front_q.routed);
+  a_empty_unrouted : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (packet_count_q == '0) |-> !front_q.routed);
   a_compute_unrouted : assert property (@(posedge clk_i) disable iff (!rst_ni)
     compute_valid_i |-> !routed_q[compute_packet_i]);
   a_response_unrouted : assert property (@(posedge clk_i) disable iff (!rst_ni)
     response_valid_i |-> !routed_q[response_packet_i]);
   a_front_routed_copy : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (packet_count_q != '0) |-> front_q.routed == routed_q[front_packet_q]);
+  a_front_complete_copy : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (packet_count_q != '0) |-> current_complete == complete_q[front_packet_q]);
   a_discard_hidden : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    front_q.valid |-> !(front_q.routed && front_q.route.discard));
+    front_o.valid |-> !(front_o.routed && front_o.route.discard));
   // Holds while the sender keeps to its credits
   a_credit_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(pending_q) + 32'(fifo_count) <= Depth);
@@ -453,7 +588,7 @@ module kz_input_lane
     !tx_live_i |-> !credit_o);
   if (WaitForTail) begin : g_wait_for_tail
     a_wait_for_tail : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      front_q.valid && front_q.head |-> front_complete_q);
+      front_o.valid && front_o.head |-> current_complete);
   end
   // verilog_format: on
 `endif

@@ -66,15 +66,18 @@ module kz_input_port
     index_t packet;
   } order_t;
 
-  // Registered header of the oldest unrouted head
+  // Registered header of the oldest unrouted head, with the self compare and the
+  // lookup kind ready for route compute. Phase and epoch are kept for escape
+  // lookups only.
   typedef struct packed {
-    logic   valid;
-    lane_e  lane;
-    index_t packet;
-    node_t  dest;
-    hops_t  hops;
-    logic   phase;
-    epoch_t epoch;
+    logic         valid;
+    lane_e        lane;
+    index_t       packet;
+    node_t        dest;
+    logic         phase;
+    epoch_t       epoch;
+    logic         at_self;
+    lookup_kind_e kind;
   } candidate_t;
 
   // Head taken for recovery by the deadlock detector
@@ -105,6 +108,8 @@ module kz_input_port
   logic       [NumLanes-1:0]                lane_error;
   logic       [NumLanes-1:0]                lane_credit;
   kz_header_t [NumLanes-1:0]                read_header;
+  logic       [NumLanes-1:0]                read_at_self;
+  logic       [NumLanes-1:0]                read_over_budget;
   // Recovery reads the front packet of the adaptive lane only
   /* verilator lint_off UNUSEDSIGNAL */
   index_t     [NumLanes-1:0]                front_packet;
@@ -135,9 +140,6 @@ module kz_input_port
   recovery_t  recovery_q;
   flight_t    flight_q;
   net_mask_t  minimal_ports;
-  logic       at_self;
-  logic       adaptive;
-  logic       over_budget;
   logic       in_region;
   logic       needs_lookup;
   kz_route_t  compute_route;
@@ -151,15 +153,13 @@ module kz_input_port
     .ports_o  (minimal_ports)
   );
 
-  assign at_self = candidate_q.dest == node_cfg_i.self;
-  assign adaptive = candidate_q.lane == LaneAdaptive;
-  assign over_budget = (node_cfg_i.hop_budget != '0) && (candidate_q.hops >= node_cfg_i.hop_budget);
+  // The region flag may change under a waiting head, so it is read live
   assign in_region = Cfg.DetourTable && region_i;
-  assign needs_lookup = !at_self && (!adaptive || over_budget || in_region);
+  assign needs_lookup = !candidate_q.at_self && ((candidate_q.kind != LookupDetour) || in_region);
 
   always_comb begin
     compute_route = '0;
-    if (at_self) begin
+    if (candidate_q.at_self) begin
       compute_route.ports    = port_mask_t'(1) << PortLocal;
       compute_route.lane     = candidate_q.lane;
       compute_route.to_local = 1'b1;
@@ -170,12 +170,10 @@ module kz_input_port
   end
 
   // Lookup request, recovery first
-  lookup_kind_e candidate_kind;
-  logic         candidate_request;
-  logic         candidate_done;
-  logic         granted;
+  logic candidate_request;
+  logic candidate_done;
+  logic granted;
 
-  assign candidate_kind = !adaptive ? LookupEscape : over_budget ? LookupRecover : LookupDetour;
   assign candidate_request = candidate_q.valid && needs_lookup && !recovery_q.valid;
 
   always_comb begin
@@ -187,13 +185,11 @@ module kz_input_port
       lookup_req_o.dest  = recovery_q.dest;
     end else begin
       lookup_req_o.valid = candidate_q.valid && needs_lookup;
-      lookup_req_o.kind  = candidate_kind;
+      lookup_req_o.kind  = candidate_q.kind;
       lookup_req_o.lane  = candidate_q.lane;
       lookup_req_o.dest  = candidate_q.dest;
-      if (candidate_kind == LookupEscape) begin
-        lookup_req_o.phase = candidate_q.phase;
-        lookup_req_o.epoch = candidate_q.epoch;
-      end
+      lookup_req_o.phase = candidate_q.phase;
+      lookup_req_o.epoch = candidate_q.epoch;
     end
   end
 
@@ -217,6 +213,10 @@ module kz_input_port
   kz_header_t new_header;
   kz_header_t order_header;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic new_at_self;
+  logic new_over_budget;
+  logic order_at_self;
+  logic order_over_budget;
   logic order_push;
   logic order_pop;
   order_t order_head;
@@ -229,17 +229,26 @@ module kz_input_port
 
   // Lane selects as muxes, so a lane value of 3 never reads past the arrays
   always_comb begin
-    new_packet   = '0;
-    order_header = read_header[LaneAdaptive];
+    new_packet        = '0;
+    order_header      = read_header[LaneAdaptive];
+    order_at_self     = read_at_self[LaneAdaptive];
+    order_over_budget = read_over_budget[LaneAdaptive];
     for (int unsigned l = 0; l < NumLanes; l++) begin
       if (head_accept[l]) begin
         new_packet = head_packet[l];
       end
       if (order_head.lane == lane_e'(l)) begin
-        order_header = read_header[l];
+        order_header      = read_header[l];
+        order_at_self     = read_at_self[l];
+        order_over_budget = read_over_budget[l];
       end
     end
   end
+
+  // Self and hop budget compares, made once as a head arrives and kept with it
+  assign new_at_self = new_header.dest == node_cfg_i.self;
+  assign new_over_budget = (node_cfg_i.hop_budget != '0) &&
+                           (new_header.hops >= node_cfg_i.hop_budget);
 
   assign new_head = |head_accept;
   assign new_header = kz_header_t'(flit_i.data[HeaderWidth-1:0]);
@@ -265,29 +274,38 @@ module kz_input_port
     .count_o(order_count)
   );
 
+  // The lookup kind, from the compares made as the head arrived. The header's
+  // source, hop count and flag bits are not read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic candidate_t candidate_of(input lane_e lane, input index_t packet,
+                                              input kz_header_t header, input logic at_self,
+                                              input logic over_budget);
+    candidate_t candidate;
+    logic       escape;
+    escape = lane != LaneAdaptive;
+    candidate = '{
+        valid: 1'b1,
+        lane: lane,
+        packet: packet,
+        dest: header.dest,
+        phase: escape && header.phase,
+        epoch: escape ? header.epoch : '0,
+        at_self: at_self,
+        kind: escape ? LookupEscape : over_budget ? LookupRecover : LookupDetour
+    };
+    return candidate;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       candidate_q <= '0;
     end else if (load_from_order) begin
-      candidate_q <= '{
-          valid: 1'b1,
-          lane: order_head.lane,
-          packet: order_head.packet,
-          dest: order_header.dest,
-          hops: order_header.hops,
-          phase: order_header.phase,
-          epoch: order_header.epoch
-      };
+      candidate_q <= candidate_of(order_head.lane, order_head.packet, order_header, order_at_self,
+                                  order_over_budget);
     end else if (load_from_write) begin
-      candidate_q <= '{
-          valid: 1'b1,
-          lane: flit_i.lane,
-          packet: new_packet,
-          dest: new_header.dest,
-          hops: new_header.hops,
-          phase: new_header.phase,
-          epoch: new_header.epoch
-      };
+      candidate_q <= candidate_of(flit_i.lane, new_packet, new_header, new_at_self,
+                                  new_over_budget);
     end else if (candidate_done) begin
       candidate_q.valid <= 1'b0;
     end
@@ -317,7 +335,7 @@ module kz_input_port
         end else begin
           flight_q.lane   <= candidate_q.lane;
           flight_q.packet <= candidate_q.packet;
-          flight_q.cause  <= (candidate_kind == LookupRecover) ? CauseHops : CauseNone;
+          flight_q.cause  <= (candidate_q.kind == LookupRecover) ? CauseHops : CauseNone;
         end
       end
     end
@@ -338,40 +356,43 @@ module kz_input_port
       .Depth      (LaneDepth),
       .WaitForTail(WaitForTail)
     ) u_lane (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .write_i          (lane_write[l]),
-      .write_head_i     (flit_i.head),
-      .write_tail_i     (flit_i.tail),
-      .write_poison_i   (flit_i.poison),
-      .write_data_i     (flit_i.data),
-      .write_dest_i     (new_header.dest),
-      .write_hops_i     (new_header.hops),
-      .write_phase_i    (new_header.phase),
-      .write_epoch_i    (new_header.epoch),
-      .head_accept_o    (head_accept[l]),
-      .head_packet_o    (lane_head_packet),
-      .error_o          (lane_error[l]),
-      .tx_live_i        (tx_live_i),
-      .credit_o         (lane_credit[l]),
-      .read_packet_i    (order_head.packet[LaneWidth-1:0]),
-      .read_header_o    (read_header[l]),
-      .front_packet_o   (lane_front_packet),
-      .front_dest_o     (front_dest[l]),
-      .compute_valid_i  (compute_valid[l]),
-      .compute_packet_i (candidate_q.packet[LaneWidth-1:0]),
-      .compute_route_i  (compute_route),
-      .response_valid_i (response_valid[l]),
-      .response_packet_i(flight_q.packet[LaneWidth-1:0]),
-      .response_route_i (lookup_rsp_i.route),
-      .recover_i        ((l == LaneAdaptive) && recover_i[l]),
-      .front_o          (front_o[l]),
-      .grant_i          (grant_i[l]),
-      .pop_o            (pop[l]),
-      .pop_head_o       (pop_head[l]),
-      .pop_tail_o       (pop_tail[l]),
-      .pop_poison_o     (pop_poison[l]),
-      .pop_data_o       (pop_data[l])
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .write_i            (lane_write[l]),
+      .write_head_i       (flit_i.head),
+      .write_tail_i       (flit_i.tail),
+      .write_poison_i     (flit_i.poison),
+      .write_data_i       (flit_i.data),
+      .write_dest_i       (new_header.dest),
+      .write_phase_i      (new_header.phase),
+      .write_epoch_i      (new_header.epoch),
+      .write_at_self_i    (new_at_self),
+      .write_over_budget_i(new_over_budget),
+      .head_accept_o      (head_accept[l]),
+      .head_packet_o      (lane_head_packet),
+      .error_o            (lane_error[l]),
+      .tx_live_i          (tx_live_i),
+      .credit_o           (lane_credit[l]),
+      .read_packet_i      (order_head.packet[LaneWidth-1:0]),
+      .read_header_o      (read_header[l]),
+      .read_at_self_o     (read_at_self[l]),
+      .read_over_budget_o (read_over_budget[l]),
+      .front_packet_o     (lane_front_packet),
+      .front_dest_o       (front_dest[l]),
+      .compute_valid_i    (compute_valid[l]),
+      .compute_packet_i   (candidate_q.packet[LaneWidth-1:0]),
+      .compute_route_i    (compute_route),
+      .response_valid_i   (response_valid[l]),
+      .response_packet_i  (flight_q.packet[LaneWidth-1:0]),
+      .response_route_i   (lookup_rsp_i.route),
+      .recover_i          ((l == LaneAdaptive) && recover_i[l]),
+      .front_o            (front_o[l]),
+      .grant_i            (grant_i[l]),
+      .pop_o              (pop[l]),
+      .pop_head_o         (pop_head[l]),
+      .pop_tail_o         (pop_tail[l]),
+      .pop_poison_o       (pop_poison[l]),
+      .pop_data_o         (pop_data[l])
     );
   end
 

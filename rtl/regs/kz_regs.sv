@@ -1,10 +1,11 @@
 // APB4 registers
 //
-// Plain registers answer in the first access cycle. Table, bitmap and bank
-// accesses are registered in their setup phase, sent to the reconfiguration
-// controller as a one-cycle request, and held with wait states until its done
-// pulse, which also gives the read data and the error. The event counters add
-// the pulses of every port through a two-stage pipeline and saturate.
+// The address is decoded in the setup phase into registered selects and an
+// error flag, which the access phase uses to write. Plain registers answer in
+// the first access cycle. Table, bitmap and bank accesses are sent to the
+// reconfiguration controller as a one-cycle request and held with wait states
+// until its done pulse, which also gives the read data and the error. The event
+// counters add the pulses of every port through a two-stage pipeline and saturate.
 module kz_regs
   import kz_pkg::*;
 #(
@@ -64,6 +65,20 @@ module kz_regs
     CfgWait
   } cfg_state_e;
 
+  // Registers written by the access phase
+  typedef struct packed {
+    logic                   ctrl;
+    logic                   node;
+    logic                   radix;
+    logic                   threshold;
+    logic                   hop_budget;
+    logic                   table_addr;
+    logic                   table_data;
+    logic                   bitmap_addr;
+    logic                   bitmap_data;
+    logic [NumCounters-1:0] counter;
+  } select_t;
+
   // APB decode
   logic                                                access;
   logic                                                write;
@@ -72,10 +87,19 @@ module kz_regs
   cfg_op_e                                             cfg_op;
   logic                                                radix_legal;
   logic                                                done;
-  logic                                                error;
   logic                                                pready;
   logic                                                write_done;
   logic       [    ApbDataWidth-1:0]                   rdata;
+
+  // Decode registered in the setup phase
+  logic                                                decode_load;
+  select_t                                             select;
+  logic                                                refused;
+  select_t                                             select_q;
+  logic                                                refused_q;
+  logic                                                cfg_access_q;
+  logic                                                access_ready;
+  logic                                                access_error;
 
   // Configuration registers
   logic                                                ready_q;
@@ -87,8 +111,10 @@ module kz_regs
   threshold_t                                          threshold_q;
   hops_t                                               hop_budget_q;
   logic       [ TableIndexWidth-1:0]                   table_index_q;
+  logic       [ TableIndexWidth-1:0]                   table_index_next;
   logic                                                table_bank_q;
   logic       [BitmapIndexWidth-1:0]                   bitmap_word_q;
+  logic       [BitmapIndexWidth-1:0]                   bitmap_word_next;
   radix_t                                              wr_radix_x;
   radix_t                                              wr_radix_y;
   radix_t                                              wr_radix_z;
@@ -147,12 +173,49 @@ module kz_regs
   assign wr_radix_z = apb_req_i.pwdata[RadixZLsb+:RadixWidth];
   assign radix_legal = &{legal_radix(wr_radix_x), legal_radix(wr_radix_y), legal_radix(wr_radix_z)};
 
-  // Completion and error
+  // Selects and refusals, for the access phase
+  always_comb begin
+    select = '0;
+    select.ctrl = apb_req_i.paddr == RegCtrl;
+    select.node = apb_req_i.paddr == RegNode;
+    select.radix = apb_req_i.paddr == RegRadix;
+    select.threshold = apb_req_i.paddr == RegThreshold;
+    select.hop_budget = apb_req_i.paddr == RegHopBudget;
+    select.table_addr = apb_req_i.paddr == RegTableAddr;
+    select.table_data = apb_req_i.paddr == RegTableData;
+    select.bitmap_addr = apb_req_i.paddr == RegBitmapAddr;
+    select.bitmap_data = apb_req_i.paddr == RegBitmapData;
+    foreach (select.counter[c]) begin
+      select.counter[c] = apb_req_i.paddr == RegCntDeadDest + ApbAddrWidth'(4 * c);
+    end
+  end
+
+  assign refused = !mapped || (apb_req_i.pwrite && select.radix && !radix_legal);
+
+  // APB holds the address, direction and data from the setup phase to the end of
+  // the access. The first cycle after reset also loads, which covers an access
+  // whose setup phase fell in the reset.
+  assign decode_load = !ready_q || (apb_req_i.psel && !apb_req_i.penable);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_q     <= '0;
+      refused_q    <= 1'b0;
+      cfg_access_q <= 1'b0;
+    end else if (decode_load) begin
+      select_q     <= select;
+      refused_q    <= refused;
+      cfg_access_q <= cfg_access;
+    end
+  end
+
+  // Completion and error. PREADY follows the live decode, so that it reads the
+  // same outside transfers, and the access phase writes from the registered one.
   assign done = (cfg_state_q == CfgWait) && cfg_rsp_i.done;
   assign pready = ready_q && (!cfg_access || done);
-  assign error = !mapped || (cfg_access && cfg_rsp_i.error) ||
-                 (apb_req_i.pwrite && (apb_req_i.paddr == RegRadix) && !radix_legal);
-  assign write_done = write && pready && !error;
+  assign access_ready = ready_q && (!cfg_access_q || done);
+  assign access_error = refused_q || (cfg_access_q && cfg_rsp_i.error);
+  assign write_done = write && access_ready && !access_error;
 
   // Read data
   always_comb begin
@@ -201,7 +264,7 @@ module kz_regs
     apb_rsp_o         = '0;
     apb_rsp_o.pready  = pready;
     apb_rsp_o.prdata  = rdata;
-    apb_rsp_o.pslverr = access && pready && error;
+    apb_rsp_o.pslverr = access && access_ready && access_error;
   end
 
   // Configuration registers
@@ -217,38 +280,44 @@ module kz_regs
       hop_budget_q <= ResetHopBudget;
     end else begin
       ready_q <= 1'b1;
-      if (write_done) begin
-        unique case (apb_req_i.paddr)
-          RegCtrl:      enable_q <= apb_req_i.pwdata[0];
-          RegNode:      self_q <= node_t'(apb_req_i.pwdata[NodeWidth-1:0]);
-          RegRadix: begin
-            radix_x_q <= wr_radix_x;
-            radix_y_q <= wr_radix_y;
-            radix_z_q <= wr_radix_z;
-          end
-          RegThreshold: threshold_q <= apb_req_i.pwdata[ThresholdWidth-1:0];
-          RegHopBudget: hop_budget_q <= apb_req_i.pwdata[HopWidth-1:0];
-          default:      ;
-        endcase
+      if (write_done && select_q.ctrl) begin
+        enable_q <= apb_req_i.pwdata[0];
+      end
+      if (write_done && select_q.node) begin
+        self_q <= node_t'(apb_req_i.pwdata[NodeWidth-1:0]);
+      end
+      if (write_done && select_q.radix) begin
+        radix_x_q <= wr_radix_x;
+        radix_y_q <= wr_radix_y;
+        radix_z_q <= wr_radix_z;
+      end
+      if (write_done && select_q.threshold) begin
+        threshold_q <= apb_req_i.pwdata[ThresholdWidth-1:0];
+      end
+      if (write_done && select_q.hop_budget) begin
+        hop_budget_q <= apb_req_i.pwdata[HopWidth-1:0];
       end
     end
   end
 
   // Table and bitmap pointers, stepped by successful data writes
+  assign table_index_next = table_index_q + 1'b1;
+  assign bitmap_word_next = bitmap_word_q + 1'b1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       table_index_q <= '0;
       table_bank_q  <= 1'b0;
       bitmap_word_q <= '0;
-    end else if (write_done && (apb_req_i.paddr == RegTableAddr)) begin
+    end else if (write_done && select_q.table_addr) begin
       table_index_q <= apb_req_i.pwdata[TableIndexWidth-1:0];
       table_bank_q  <= apb_req_i.pwdata[TableBankBit];
-    end else if (write_done && (apb_req_i.paddr == RegTableData)) begin
-      table_index_q <= table_index_q + 1'b1;
-    end else if (write_done && (apb_req_i.paddr == RegBitmapAddr)) begin
+    end else if (write_done && select_q.table_data) begin
+      table_index_q <= table_index_next;
+    end else if (write_done && select_q.bitmap_addr) begin
       bitmap_word_q <= apb_req_i.pwdata[BitmapIndexWidth-1:0];
-    end else if (write_done && (apb_req_i.paddr == RegBitmapData)) begin
-      bitmap_word_q <= bitmap_word_q + 1'b1;
+    end else if (write_done && select_q.bitmap_data) begin
+      bitmap_word_q <= bitmap_word_next;
     end
   end
 
@@ -334,7 +403,7 @@ module kz_regs
   // Pulses, their sum, then the saturating add
   always_comb begin
     foreach (count_q[c]) begin
-      clear[c] = write_done && (apb_req_i.paddr == RegCntDeadDest + ApbAddrWidth'(4 * c));
+      clear[c] = write_done && select_q.counter[c];
       sum[c]   = {1'b0, count_q[c]} + (CounterWidth + 1)'(inc_q[c]);
     end
   end
@@ -378,6 +447,9 @@ module kz_regs
     apb_rsp_o.pslverr |-> access && apb_rsp_o.pready);
   a_wait_only_for_cfg : assert property (@(posedge clk_i) disable iff (!rst_ni)
     access && !pready |-> cfg_access || !ready_q);
+  a_decode_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    access && ready_q |-> select_q == select && refused_q == refused &&
+      cfg_access_q == cfg_access);
   a_cfg_pulse : assert property (@(posedge clk_i) disable iff (!rst_ni)
     cfg_req_o.valid |=> !cfg_req_o.valid);
   a_cfg_done_expected : assert property (@(posedge clk_i) disable iff (!rst_ni)

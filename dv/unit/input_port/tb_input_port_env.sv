@@ -1280,6 +1280,36 @@ module tb_input_port_env
     drain();
   endtask
 
+  // Flits that reach a lane with nothing else to show are shown the next cycle,
+  // so a packet sent with gaps leaves two cycles after its tail arrives
+  task automatic test_gapped_packets();
+    node_t       far;
+    int unsigned id;
+    far = '{z: 4'd0, y: 4'd3, x: 4'd1};
+    configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
+    set_policy(100, 100, 100);
+    for (int unsigned l = 0; l < NumLanes - 1; l++) begin
+      for (int unsigned gap = 1; gap <= 3; gap++) begin
+        id = next_packet;
+        for (int unsigned n = 0; n < 4; n++) begin
+          queue_flit(lane_e'(l), n == 0, n == 3, (n == 0) ? head_data(far, 0, 0, 0) : random_data(),
+                     1'b0, (n == 0) ? 0 : gap);
+        end
+        drain();
+        if (!LocalPort && packets[id].last_out != packets[id].tail_arrival + 2) begin
+          fail($sformatf(
+               "lane %0d, gaps of %0d: tail in %0d, out in %0d", l, gap, packets[id].tail_arrival,
+               packets[id].last_out));
+        end
+        if (LocalPort && packets[id].first_out != packets[id].tail_arrival + 2) begin
+          fail($sformatf(
+               "lane %0d, gaps of %0d: tail in %0d, head out in %0d", l, gap,
+               packets[id].tail_arrival, packets[id].first_out));
+        end
+      end
+    end
+  endtask
+
   // Random traffic with random partners on a fixed seed
   task automatic random_traffic(input int unsigned packet_count, input int unsigned error_percent);
     for (int unsigned n = 0; n < packet_count; n++) begin
@@ -1389,6 +1419,7 @@ module tb_input_port_env
       test_random(32'h0001_0000 * s + 32'h77, 2500);
     end
     test_reset_in_traffic();
+    test_gapped_packets();
 
     $display("port %0d: %0d cycles, %0d packets, events %p, %0d errors", PortIndex, cycle,
              next_packet, seen_events, errors);

@@ -727,6 +727,32 @@ module tb_regs;
     write_reg(AddrThreshold, 32'h0);
     read_all();
 
+    // An access still under way when reset is released completes in its second
+    // cycle, because PREADY is low in the first
+    hold_reset(2);
+    apb_req.pwrite = 1'b1;
+    apb_req.paddr = AddrThreshold;
+    apb_req.pwdata = 32'h0000_0321;
+    @(negedge clk);
+    rst_n = 1'b1;
+    waits = 0;
+    forever begin
+      @(posedge clk);
+      if (apb_rsp.pready) break;
+      waits++;
+      if (waits > 5) begin
+        fail("access across the reset never completes");
+        break;
+      end
+    end
+    if (waits != 1 || apb_rsp.pslverr)
+      fail($sformatf("access across the reset: %0d waits, PSLVERR %0b", waits, apb_rsp.pslverr));
+    @(negedge clk);
+    drive_idle();
+    threshold_model = 12'h321;
+    check_outputs();
+    read_all();
+
     // Random traffic over the whole map
     idle_percent = 20;
     for (int i = 0; i < 3000; i++) begin
