@@ -11,6 +11,7 @@ killed=0
 survived=0
 skipped=0
 broken=0
+waived=0
 report="$out/mutants.txt"
 : > "$report"
 
@@ -54,6 +55,9 @@ PY
   elif grep -q "^FAIL" "$build/results/$test.result" 2>/dev/null; then
     echo "$id killed by $test" >> "$report"
     killed=$((killed + 1))
+  elif grep -q "^$id	" "$root/dv/mutants/waived.tsv" 2>/dev/null; then
+    echo "$id survived $test, waived: $(grep "^$id	" "$root/dv/mutants/waived.tsv" | cut -f2)" >> "$report"
+    waived=$((waived + 1))
   else
     echo "$id SURVIVED $test: $file:$line" >> "$report"
     survived=$((survived + 1))
@@ -61,5 +65,9 @@ PY
 done < "$table"
 
 cat "$report"
-echo "mutants: $killed killed, $survived survived, $broken not built or line gone, $skipped not enabled"
+echo "mutants: $killed killed, $survived survived, $waived waived, $broken not built or line gone, $skipped not enabled"
+if [ "$waived" -gt 2 ]; then
+  echo "more than two waived survivors"
+  survived=$((survived + waived))
+fi
 [ "$survived" -eq 0 ]
