@@ -72,13 +72,16 @@ the team simulator with fixed seeds.
 | Accepted throughput, 4x4x4, one failed link at fault distance 1 | at least 0.4 | 0.497 at 0.5 offered, saturating near 0.68 | `make perf` |
 | Back-to-back one-flit packets on one lane | 1 flit/cycle | 1 flit/cycle | `make test-net` (`back_to_back`) |
 | Simulation speed of one router | | about 40,000 cycles/s in the team simulator, 31,000 to 42,000 in Verilator; 4x4x4 at 67 to 188 network cycles/s on a loaded machine | `make perf` |
-| Synthesis, ASAP7 slow corner, 1.876 ns | no negative slack | worst setup slack +9.6 ps, no failing path | `make synth` |
-| Cells and area | | 184,538 cells (45,291 registers, 2 SRAM macros), 34,480 um2 | `make synth` |
+| Synthesis, ASAP7 slow corner, 1.876 ns | no negative slack | worst setup slack +87.0 ps, no failing path | `make synth` |
+| Cells and area | | 182,946 cells (44,218 registers, 2 SRAM macros), 34,122 um2 | `make synth` |
 
 The synthesis figure uses ideal clocks and wires by fan-out. The worst path is
-the APB address decode into the table index register. The cell count is well
-above the plan's estimate of about 110,000, mostly in the input port buffers
-and packet records (34,755 registers).
+the allocation loop of the design review's R6 (link state and credits, output
+pick, arbiters, grant, into the input lane's front register) at a depth of 33.
+Its margin is small: runs of the same RTL with two other synthesis seeds, made
+outside `make synth`, gave +89.5 ps and -40.5 ps. The cell count is well above
+the plan's estimate of about 110,000, mostly in the input port buffers and
+packet records (33,665 registers).
 
 CI (`.ci/run`) takes about three minutes on eight cores. It runs lint and the
 synthesis lint on the three builds, 9 unit testbenches, 20 network tests on
@@ -112,6 +115,9 @@ Defects and weaknesses:
 - Clearing `CTRL.enable` while the local node has part of a packet in the local
   input buffer leaves that lane's packet open, and the next local packet is
   joined to it. This is fixed by the poisoned tail on link drop above.
+- The allocation loop (R6) meets the clock with the default synthesis run but
+  missed it by 40.5 ps with one other synthesis seed. It has no margin for
+  layout yet.
 - A write that clears a counter can lose an event counted in the same cycles.
 - The credit loop measures 19 cycles on a 6-cycle link against the plan's
   2L + 6 = 18, so the adaptive lane reaches about 0.86 flits per cycle there
