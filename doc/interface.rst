@@ -490,6 +490,10 @@ cycles later.
      - 0
      - link protocol errors
 
+Firmware changes ``NODE``, ``RADIX`` and ``HOP_BUDGET`` only while the router
+is disabled, because a buffered head is compared with ``NODE`` and
+``HOP_BUDGET`` as it arrives.
+
 In the masks of a table entry, bit i stands for network port i+1. Counters are 32
 bits, saturate, and clear on any write. An event that arrives in the cycles of
 a clearing write may be lost with the old count. Bank states are 0 free, 1 loaded, 2
