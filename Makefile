@@ -46,6 +46,9 @@ $(BUILD_DIR)/elab/%.ok: FORCE
 include dv/unit/unit.mk
 include dv/tb/tb.mk
 
+# Model checking of the table-epoch protocol, outside CI
+include model/model.mk
+
 test: test-unit test-net
 	$(KZ_ROOT)/dv/bin/summarize $(BUILD_DIR)/results $(KZ_ROOT)/dv/known_failures.txt
 

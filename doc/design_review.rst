@@ -62,9 +62,9 @@ test name is given only where that test exists and exercises the case.
        counts go wrong.
      - The lookup returns the bank and epoch with the entry, both are kept in
        the packet's route state, and the stamp, phase and counts use them.
-     - Lookup unit test ``unit_route_lookup`` (stored bank and epoch);
-       network test ``recovery`` (up*/down* order and epoch stamps). The epoch
-       pipeline model is not finished.
+     - Epoch pipeline model (``make model``); lookup unit test
+       ``unit_route_lookup`` (stored bank and epoch); network test
+       ``recovery`` (up*/down* order and epoch stamps).
    * - R5
      - High
      - Firmware writes only changed entries into a free bank whose contents are

@@ -109,6 +109,15 @@ Features of the specification that are not built yet:
   the exemption of reinjected packets from throttling.
 - The event FIFO and the interrupt; `irq_o` is held low.
 - `make pnr`, the coverage target and the formal target.
+- The rules the epoch models fixed for the RTL (see the table-epoch document):
+  arm and commit refused while the router is disabled, an escape head bound to
+  the bank of its epoch when it is written and ejected when there is none,
+  and retire refused when a head of its bank arrives in the same cycle. The
+  current RTL arms and commits while disabled and looks up the bank by epoch at
+  route compute. The eight directed cases in
+  `dv/tests/cases/epoch_counterexamples.txt` are not coded in the network
+  testbench yet, because they need retire, the drain counters and the escape
+  timeout.
 
 Defects and weaknesses:
 
