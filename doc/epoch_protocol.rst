@@ -85,10 +85,10 @@ The event counter of a bank counts every one of these changes. The resident
 count needs 8 bits, because one router holds at most 60 escape packets, 7
 control flits, 7 recovered heads and 66 heads waiting for credits. The event
 counter has 24 bits. After the last commit no packet of the old epoch is
-created (recovered heads and reinjected packets take the new one), so at most
-4,096 routers times 74 packets can still pass a router, each passing it at most
-twice (an up*/down* route visits a router at most once per phase) with three
-events a pass. That is under 1.9 million events, so the counter cannot wrap
+created (recovered heads and reinjected packets take the new one). At most
+4,096 x 74 old packets are left, each passes a router at most twice (an
+up*/down* route visits a router at most once per phase), and a pass makes three
+events. That is under 1.9 million events, so the counter cannot wrap
 around to its old value between two reads of one drain check. Both fields of a
 bank are read in one 32-bit register access, so a pair comes from one cycle.
 
@@ -131,8 +131,8 @@ builds the new tree and runs the change:
 3. It runs the drain check below until it passes.
 4. It retires bank 0 at every router, in any order, and the change ends.
 
-Injection throttling is on from the first commit to the last retire. The next
-change uses epoch 7 and bank 0.
+Each router throttles injection from its commit to its retire. The next change
+uses epoch 7 and bank 0.
 
 The drain check
 ---------------
@@ -321,7 +321,7 @@ touches free banks that no lookup reads.
    * - messages_two_trees
      - 3 packets, no fault, drain passes in any order
      - 196,065
-     - 11 s
+     - 9 s
    * - messages_stray_retire
      - 2 packets, one retire issued before the drain check passes
      - 137,101
@@ -329,19 +329,19 @@ touches free banks that no lookup reads.
    * - messages_one_fault
      - 2 packets, one fault, drain passes in router order
      - 1,674,447
-     - 54 s
+     - 49 s
    * - messages_two_faults
      - 1 packet, two faults, drain passes in router order
      - 1,731,866
-     - 31 s
+     - 30 s
    * - pipeline
      - 2 ports, recovery, 2 banks, epochs modulo 2
      - 128,372
      - 43 s
 
-The whole target took 3 min 20 s, of which generating and compiling the
-verifiers is about 40 s. Three packets with one fault (10.1 million states) and
-two packets with two faults (21 million states) did not finish within five
+The whole target took 3 min 0 s, of which generating and compiling the
+verifiers took about 40 s. Three packets with one fault and two packets with
+two faults reached 10 and 21 million states and did not finish within five
 minutes, so the runs split the sizes as above.
 
 Counterexamples
@@ -357,45 +357,45 @@ catch them.
    :header-rows: 1
 
    * - Case
-     - Found by
+     - Failing case
      - Fix
-   * - A router resets after firmware wrote changed entries into its free bank
+   * - ``stale_arm_after_reset`` (message model)
+     - A router resets after firmware wrote changed entries into its free bank
        and before the arm. The arm reaches the reset router, finds a free bank
        and loads it with garbage that firmware believes is the new table.
-     - message model
      - Arm and commit are refused while the router is not enabled, and rejoin
        sets enable before it arms.
-   * - A head reaches a rejoining router before its bank is armed, so it is
+   * - ``unbound_head_at_rejoin`` (message model)
+     - A head reaches a rejoining router before its bank is armed, so it is
        not counted. The arm then gives its epoch a bank, the drain check reads
        zero, and a lookup by epoch would route the head by the old tables.
-     - message model
      - The bank is bound when the head is written and the lookup reads the
        bound bank. An unbound head is ejected.
-   * - A packet passes a router between the router's two drain reads, and the
+   * - ``reset_between_drain_reads`` (message model)
+     - A packet passes a router between the router's two drain reads, and the
        router resets before its second read, clearing the event counter that
        saw it.
-     - message model
      - A reset during the check, or a second read that finds the bank no
        longer draining, fails the check.
-   * - A head is written in the cycle before a retire of its bank lands. The
+   * - ``retire_same_cycle_as_head`` (pipeline model)
+     - A head is written in the cycle before a retire of its bank lands. The
        retire reads a count of zero while the head is counted into the bank in
        the same cycle.
-     - pipeline model
      - Retire also checks the increments of its own cycle.
-   * - An unbound head waits behind another head of its port for a route
+   * - ``arm_while_head_waits_for_route`` (pipeline model)
+     - An unbound head waits behind another head of its port for a route
        compute, and an arm of its epoch lands. A lookup by epoch routes it by a
        bank it is not counted in.
-     - pipeline model
-     - Same fix as the second case.
-   * - Without the escape timeout, three escape buffers of the ring fill with
+     - Same fix as ``unbound_head_at_rejoin``.
+   * - ``two_epoch_ring`` (message model)
+     - Without the escape timeout, three escape buffers of the ring fill with
        packets of both epochs, each waiting on the next.
-     - message model
      - Escape timeout while a bank is loaded or draining.
-   * - Without the release on a link drop, a head held for a credit that never
+   * - ``link_drop_during_drain`` (message model)
+     - Without the release on a link drop, a head held for a credit that never
        returns keeps the count above zero and the drain check fails forever.
-     - message model
      - A link drop releases the held heads.
-   * - Stamping a recovered head with the epoch that is current when it leaves
+   * - ``commit_while_recovering_head_waits`` (pipeline model)
+     - Stamping a recovered head with the epoch that is current when it leaves
        gives it another bank's epoch after a commit.
-     - pipeline model
      - Stamp and phase from the route state.
