@@ -11,32 +11,6 @@ module tb_allocator;
   localparam int None = -1;
   localparam int MaxDepth = 16;
 
-  // Simple generator, so both simulators see the same traffic
-  class tb_random;
-    int unsigned state;
-
-    function new(int unsigned seed);
-      state = (seed == 0) ? 32'h1234_5678 : seed;
-    endfunction
-
-    function int unsigned next();
-      state = state ^ (state << 13);
-      state = state ^ (state >> 17);
-      state = state ^ (state << 5);
-      return state;
-    endfunction
-
-    // Value in [low, high]
-    function int range(int low, int high);
-      return low + int'(next() % int'(high - low + 1));
-    endfunction
-
-    // True with a chance of percent in 100
-    function bit chance(int percent);
-      return int'(next() % 100) < percent;
-    endfunction
-  endclass
-
   typedef struct {
     int        id;
     int        length;
@@ -122,7 +96,7 @@ module tb_allocator;
   int return_max;
   int max_queue;
   bit arrivals_on;
-  tb_random rng;
+  kz_tb_common_pkg::kz_tb_random rng;
   bit trace;
 
   // Observed in the last cycle, for directed checks

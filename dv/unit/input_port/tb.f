@@ -1,4 +1,5 @@
 ${KZ_ROOT}/rtl/pkg/kz_pkg.sv
+${KZ_ROOT}/dv/unit/common/kz_tb_common_pkg.sv
 ${KZ_ROOT}/rtl/common/kz_fifo.sv
 ${KZ_ROOT}/rtl/input/kz_route_minimal.sv
 ${KZ_ROOT}/rtl/input/kz_input_lane.sv

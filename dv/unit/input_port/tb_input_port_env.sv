@@ -208,38 +208,6 @@ module tb_input_port_env
     end
   endfunction
 
-  // Reference minimal route, walking the ring both ways
-  function automatic int unsigned ring_walk(input int unsigned from, input int unsigned to,
-                                            input int unsigned radix, input bit plus);
-    int unsigned position = from;
-    int unsigned steps = 0;
-    while (position != to) begin
-      position = plus ? (position + 1) % radix : (position + radix - 1) % radix;
-      steps++;
-    end
-    return steps;
-  endfunction
-
-  function automatic logic [1:0] ring_dirs(input int unsigned from, input int unsigned to,
-                                           input int unsigned radix);
-    int unsigned plus_steps;
-    int unsigned minus_steps;
-    if (radix <= 1 || from == to) begin
-      return 2'b00;
-    end
-    plus_steps  = ring_walk(from, to, radix, 1'b1);
-    minus_steps = ring_walk(from, to, radix, 1'b0);
-    return {minus_steps <= plus_steps, plus_steps <= minus_steps};
-  endfunction
-
-  function automatic net_mask_t minimal_ports(input node_t from, input node_t to);
-    return {
-      ring_dirs(32'(from.z), 32'(to.z), 32'(node_cfg.radix_z)),
-      ring_dirs(32'(from.y), 32'(to.y), 32'(node_cfg.radix_y)),
-      ring_dirs(32'(from.x), 32'(to.x), 32'(node_cfg.radix_x))
-    };
-  endfunction
-
   function automatic node_t random_node(input int unsigned self_percent);
     node_t node;
     if (chance(self_percent)) begin
@@ -315,7 +283,8 @@ module tb_input_port_env
     end else begin
       p.kind = RouteMinimal;
       p.lookup = 1'b0;
-      p.route.ports = {minimal_ports(node_cfg.self, p.dest), 1'b0};
+      p.route.ports = {kz_tb_common_pkg::minimal_ports(node_cfg.self, p.dest,
+          32'(node_cfg.radix_x), 32'(node_cfg.radix_y), 32'(node_cfg.radix_z)), 1'b0};
       p.route.lane = LaneAdaptive;
     end
     packets[id] = p;

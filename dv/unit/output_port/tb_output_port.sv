@@ -18,29 +18,6 @@ module tb_output_port;
   localparam int unsigned Cycles = 20000;
   localparam int None = -1;
 
-  class tb_random;
-    int unsigned state;
-
-    function new(int unsigned seed);
-      state = seed;
-    endfunction
-
-    function int unsigned next();
-      state = state ^ (state << 13);
-      state = state ^ (state >> 17);
-      state = state ^ (state << 5);
-      return state;
-    endfunction
-
-    function int range(int low, int high);
-      return low + int'(next() % int'(high - low + 1));
-    endfunction
-
-    function bit chance(int percent);
-      return int'(next() % 100) < percent;
-    endfunction
-  endclass
-
   logic clk;
   logic rst_n;
   kz_flit_t [NumPorts-1:0] xbar_in;
@@ -86,7 +63,7 @@ module tb_output_port;
     forever #5 clk = ~clk;
   end
 
-  tb_random rng;
+  kz_tb_common_pkg::kz_tb_random rng;
   int errors;
   int cycle;
   int count[NumPorts][NumLanes];

@@ -21,41 +21,6 @@ module tb_route_minimal;
     .ports_o  (ports)
   );
 
-  // Steps to walk from one coordinate to another, one way round the ring
-  function automatic int unsigned walk(input int unsigned from, input int unsigned to,
-                                       input int unsigned radix, input bit plus);
-    int unsigned position = from;
-    int unsigned steps = 0;
-    while (position != to) begin
-      position = plus ? (position + 1) % radix : (position + radix - 1) % radix;
-      steps++;
-    end
-    return steps;
-  endfunction
-
-  // {minus, plus} for one dimension
-  function automatic logic [1:0] expected_dirs(input int unsigned from, input int unsigned to,
-                                               input int unsigned radix);
-    int unsigned plus_steps;
-    int unsigned minus_steps;
-    if (radix <= 1 || from == to) begin
-      return 2'b00;
-    end
-    plus_steps  = walk(from, to, radix, 1'b1);
-    minus_steps = walk(from, to, radix, 1'b0);
-    return {minus_steps <= plus_steps, plus_steps <= minus_steps};
-  endfunction
-
-  function automatic net_mask_t expected_ports(input node_t from, input node_t to,
-                                               input int unsigned kx, input int unsigned ky,
-                                               input int unsigned kz);
-    return {
-      expected_dirs(32'(from.z), 32'(to.z), kz),
-      expected_dirs(32'(from.y), 32'(to.y), ky),
-      expected_dirs(32'(from.x), 32'(to.x), kx)
-    };
-  endfunction
-
   task automatic check(input node_t from, input node_t to, input int unsigned kx,
                        input int unsigned ky, input int unsigned kz);
     net_mask_t expected;
@@ -65,7 +30,7 @@ module tb_route_minimal;
     radix_y   = radix_t'(ky);
     radix_z   = radix_t'(kz);
     #1;
-    expected = expected_ports(from, to, kx, ky, kz);
+    expected = kz_tb_common_pkg::minimal_ports(from, to, kx, ky, kz);
     checks++;
     if (ports !== expected) begin
       errors++;
