@@ -32,6 +32,11 @@ package kz_pkg;
   localparam int unsigned BitmapWordWidth = 32;
   localparam int unsigned BitmapWords = NumNodes / BitmapWordWidth;
   localparam int unsigned BitmapIndexWidth = $clog2(BitmapWords);
+  localparam int unsigned ThrottleWidth = 6;
+  localparam int unsigned PayloadWidth = DataWidth - 48;
+  localparam int unsigned ResidentWidth = 8;
+  localparam int unsigned BankEventWidth = 24;
+  localparam int unsigned DeltaWidth = 4;
 
   // Port numbering. The network ports are named for readers and testbenches,
   // the RTL indexes them by number.
@@ -71,6 +76,8 @@ package kz_pkg;
     int unsigned EgressControlDepth;
     int unsigned LinkHoldCycles;
     int unsigned LinkSettleCycles;
+    int unsigned MailboxDepth;
+    int unsigned EventDepth;
     bit          DetourTable;
     bit          ControlRelay;
   } kz_cfg_t;
@@ -84,6 +91,8 @@ package kz_pkg;
     EgressControlDepth:  1,
     LinkHoldCycles:      32,
     LinkSettleCycles:    16,
+    MailboxDepth:        4,
+    EventDepth:          16,
     DetourTable:         `KZ_DETOUR_TABLE,
     ControlRelay:        `KZ_CONTROL_RELAY
   };
@@ -102,9 +111,11 @@ package kz_pkg;
     EjectTimeout  = 2'd2
   } eject_cause_e;
 
-  // Head flit header, in the low bits of the data
+  // Head flit header, in the low bits of the data. A neighbour control
+  // message names its output port in nbr_port at the sending router.
   typedef struct packed {
-    logic [5:0]   reserved;
+    logic [2:0]   reserved;
+    port_index_t  nbr_port;
     eject_cause_e eject_cause;
     logic         reinject;
     logic         neighbour;
@@ -182,13 +193,16 @@ package kz_pkg;
 
   // Configuration from the registers
   typedef struct packed {
-    logic       enable;
-    node_t      self;
-    radix_t     radix_x;
-    radix_t     radix_y;
-    radix_t     radix_z;
-    hops_t      hop_budget;
-    threshold_t threshold;
+    logic                     enable;
+    node_t                    self;
+    radix_t                   radix_x;
+    radix_t                   radix_y;
+    radix_t                   radix_z;
+    hops_t                    hop_budget;
+    threshold_t               threshold;
+    logic [ThrottleWidth-1:0] throttle_gap;
+    logic                     report_enable;
+    node_t                    report_dest;
   } kz_node_cfg_t;
 
   // Table banks
@@ -220,12 +234,14 @@ package kz_pkg;
     port_mask_t ports;
     port_mask_t down;
     lane_e      lane;
-    logic       discard;
-    logic       eject;
-    logic       to_local;
-    logic       stamp;
-    logic       bank;
-    epoch_t     epoch;
+    logic         discard;
+    logic         eject;
+    eject_cause_e eject_cause;
+    logic         to_local;
+    logic         stamp;
+    logic         bound;
+    logic         bank;
+    epoch_t       epoch;
   } kz_route_t;
 
   // Shared lookup pipeline
@@ -241,6 +257,8 @@ package kz_pkg;
     lane_e        lane;
     node_t        dest;
     logic         phase;
+    logic         bound;
+    logic         bank;
     epoch_t       epoch;
   } kz_lookup_req_t;
 
@@ -276,6 +294,9 @@ package kz_pkg;
     epoch_t       epoch;
     logic         eject;
     eject_cause_e eject_cause;
+    logic         drain;
+    logic         bound;
+    logic         bank;
   } kz_xbar_sel_t;
 
   // Register access toward the reconfiguration controller
@@ -308,20 +329,64 @@ package kz_pkg;
     logic [ApbDataWidth-1:0] data;
   } kz_cfg_rsp_t;
 
-  // Counted events, one pulse per cause and cycle
+  // Counted events, one pulse per cause and cycle. In the input ports eject
+  // is an ejection for a lost escape path.
   typedef struct packed {
     logic dead_dest;
     logic link_error;
     logic recover_blocked;
     logic recover_hops;
     logic eject;
+    logic eject_timeout;
+    logic truncate;
   } kz_port_events_t;
+
+  typedef struct packed {
+    logic drain_packet;
+    logic drain_flit;
+  } kz_out_events_t;
 
   typedef struct packed {
     logic bad_inject;
     logic dead_dest;
     logic poison_drop;
+    logic reinject;
   } kz_local_events_t;
+
+  typedef struct packed {
+    logic arrival;
+    logic sent;
+    logic report;
+  } kz_mbox_events_t;
+
+  // Resident count changes of the two banks from one input or output port
+  typedef struct packed {
+    logic [NumBanks-1:0][DeltaWidth-1:0] inc;
+    logic [NumBanks-1:0][DeltaWidth-1:0] dec;
+  } kz_resident_delta_t;
+
+  // Drain-check view of one bank, read in one register access
+  typedef struct packed {
+    logic [BankEventWidth-1:0] events;
+    logic [ResidentWidth-1:0]  resident;
+  } kz_drain_status_t;
+
+  // Mailbox commands from the registers, one-cycle pulses with their fields
+  typedef struct packed {
+    logic                    send;
+    logic                    neighbour;
+    port_index_t             port;
+    node_t                   dest;
+    logic [PayloadWidth-1:0] payload;
+    logic                    pop;
+  } kz_mbox_cmd_t;
+
+  typedef struct packed {
+    logic                 tx_busy;
+    logic [3:0]           rx_count;
+    logic                 rx_valid;
+    logic [DataWidth-1:0] rx_data;
+  } kz_mbox_status_t;
 
   // Register map, byte addresses
   localparam logic [ApbAddrWidth-1:0] RegId          = 12'h000;
@@ -330,13 +395,27 @@ package kz_pkg;
   localparam logic [ApbAddrWidth-1:0] RegRadix       = 12'h00C;
   localparam logic [ApbAddrWidth-1:0] RegThreshold   = 12'h010;
   localparam logic [ApbAddrWidth-1:0] RegHopBudget   = 12'h014;
+  localparam logic [ApbAddrWidth-1:0] RegThrottleGap = 12'h018;
+  localparam logic [ApbAddrWidth-1:0] RegFaultReport = 12'h01C;
   localparam logic [ApbAddrWidth-1:0] RegBankCmd     = 12'h020;
   localparam logic [ApbAddrWidth-1:0] RegBankStatus  = 12'h024;
+  localparam logic [ApbAddrWidth-1:0] RegDrain0      = 12'h028;
+  localparam logic [ApbAddrWidth-1:0] RegDrain1      = 12'h02C;
   localparam logic [ApbAddrWidth-1:0] RegTableAddr   = 12'h030;
   localparam logic [ApbAddrWidth-1:0] RegTableData   = 12'h034;
   localparam logic [ApbAddrWidth-1:0] RegBitmapAddr  = 12'h038;
   localparam logic [ApbAddrWidth-1:0] RegBitmapData  = 12'h03C;
   localparam logic [ApbAddrWidth-1:0] RegLinkStatus  = 12'h040;
+  localparam logic [ApbAddrWidth-1:0] RegMboxTxData0 = 12'h050;
+  localparam logic [ApbAddrWidth-1:0] RegMboxTxData1 = 12'h054;
+  localparam logic [ApbAddrWidth-1:0] RegMboxTxData2 = 12'h058;
+  localparam logic [ApbAddrWidth-1:0] RegMboxTxCmd   = 12'h05C;
+  localparam logic [ApbAddrWidth-1:0] RegMboxStatus  = 12'h060;
+  localparam logic [ApbAddrWidth-1:0] RegMboxRxData0 = 12'h064;
+  localparam logic [ApbAddrWidth-1:0] RegMboxRxData1 = 12'h068;
+  localparam logic [ApbAddrWidth-1:0] RegMboxRxData2 = 12'h06C;
+  localparam logic [ApbAddrWidth-1:0] RegMboxRxData3 = 12'h070;
+  localparam logic [ApbAddrWidth-1:0] RegMboxRxPop   = 12'h074;
   localparam logic [ApbAddrWidth-1:0] RegCntDeadDest = 12'h080;
   localparam logic [ApbAddrWidth-1:0] RegCntBadInj   = 12'h084;
   localparam logic [ApbAddrWidth-1:0] RegCntPoison   = 12'h088;
@@ -344,6 +423,43 @@ package kz_pkg;
   localparam logic [ApbAddrWidth-1:0] RegCntRecHops  = 12'h090;
   localparam logic [ApbAddrWidth-1:0] RegCntEject    = 12'h094;
   localparam logic [ApbAddrWidth-1:0] RegCntLinkErr  = 12'h098;
+  localparam logic [ApbAddrWidth-1:0] RegCntTruncate = 12'h09C;
+  localparam logic [ApbAddrWidth-1:0] RegCntDrain    = 12'h0A0;
+  localparam logic [ApbAddrWidth-1:0] RegCntDrainFlit = 12'h0A4;
+  localparam logic [ApbAddrWidth-1:0] RegCntTimeout  = 12'h0A8;
+  localparam logic [ApbAddrWidth-1:0] RegCntReinject = 12'h0AC;
+  localparam logic [ApbAddrWidth-1:0] RegCntMailbox  = 12'h0B0;
+  localparam logic [ApbAddrWidth-1:0] RegEventStatus = 12'h0C0;
+  localparam logic [ApbAddrWidth-1:0] RegEventData   = 12'h0C4;
+  localparam logic [ApbAddrWidth-1:0] RegIrqStatus   = 12'h0D0;
+  localparam logic [ApbAddrWidth-1:0] RegIrqEnable   = 12'h0D4;
+
+  // Event FIFO entry types
+  typedef enum logic [3:0] {
+    EventNone       = 4'd0,
+    EventLinkDown   = 4'd1,
+    EventLinkUp     = 4'd2,
+    EventDeadDest   = 4'd3,
+    EventTruncate   = 4'd4,
+    EventDrain      = 4'd5,
+    EventBadInject  = 4'd6,
+    EventPoison     = 4'd7,
+    EventRecover    = 4'd8,
+    EventEject      = 4'd9,
+    EventMailbox    = 4'd10,
+    EventCmdError   = 4'd11,
+    EventLinkError  = 4'd12
+  } event_e;
+
+  // Interrupt causes, bit positions of IRQ_STATUS and IRQ_ENABLE
+  localparam int unsigned IrqEvent = 0;
+  localparam int unsigned IrqMailbox = 1;
+  localparam int unsigned IrqError = 2;
+  localparam int unsigned NumIrq = 3;
+
+  // Control message payload kinds, in the low payload bits of a fault report
+  localparam logic [3:0] ReportLinkDown = 4'h1;
+  localparam logic [3:0] ReportLinkUp = 4'h2;
 
   localparam logic [ApbDataWidth-1:0] KzIdValue = 32'h4B5A_0100;
 
