@@ -19,6 +19,11 @@ UNITS = {
     "rtl/regs": "unit_regs",
 }
 
+# Files whose own unit test is not their folder's
+FILE_TESTS = {
+    "rtl/reconfig/kz_mailbox.sv": "unit_mailbox",
+}
+
 # Fixed operator list, tried in this order on a drawn line
 OPERATORS = [
     (r"==", "!="),
@@ -54,6 +59,7 @@ def candidates(root):
             if not name.endswith(".sv"):
                 continue
             rel = os.path.join(folder, name)
+            owner = FILE_TESTS.get(rel, test)
             in_checks = False
             with open(os.path.join(root, rel)) as handle:
                 for number, text in enumerate(handle, 1):
@@ -71,7 +77,7 @@ def candidates(root):
                     if mutate(text) is None:
                         continue
                     kind = "control" if CONTROL_WORDS.search(text) else "data"
-                    rows.append((rel, number, kind, test))
+                    rows.append((rel, number, kind, owner))
     return rows
 
 
@@ -95,6 +101,37 @@ def shuffled(count, seed, scratch):
     return [int(value) for value in out.stdout.split()]
 
 
+def follow(root, table):
+    """Move each row to the line that now holds its old text; a row whose text is gone or no
+    longer unique in its file leaves the table for removed.tsv."""
+    with open(table) as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    fields = ["id", "file", "line", "kind", "old", "new", "test"]
+    kept, gone = [], []
+    for row in rows:
+        with open(os.path.join(root, row["file"])) as source:
+            lines = [text.strip() for text in source.read().splitlines()]
+        if lines[int(row["line"]) - 1:int(row["line"])] == [row["old"]]:
+            kept.append(row)
+        elif lines.count(row["old"]) == 1:
+            row["line"] = str(lines.index(row["old"]) + 1)
+            kept.append(row)
+        else:
+            gone.append(row)
+    with open(table, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=fields, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(kept)
+    removed = os.path.join(os.path.dirname(table), "removed.tsv")
+    with open(removed, "a", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=fields + ["reason"], delimiter="\t",
+                                lineterminator="\n")
+        for row in gone:
+            writer.writerow(dict(row, reason="line gone: the logic was rewritten"))
+    print("followed %d rows, %d left the table" % (len(kept), len(gone)))
+    return [(row["id"], row["kind"]) for row in gone]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--root", default=os.environ.get("KZ_ROOT", "."))
@@ -103,9 +140,14 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--kind", choices=["control", "data"],
                         help="draw only this kind, to replace rows that left the table")
+    parser.add_argument("--follow", action="store_true",
+                        help="only move rows to their text's new line, dropping rows whose line is gone")
     args = parser.parse_args()
 
     table = os.path.join(args.root, args.table)
+    if args.follow:
+        follow(args.root, table)
+        return 0
     existing = []
     if os.path.exists(table):
         with open(table) as handle:
