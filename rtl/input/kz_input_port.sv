@@ -25,12 +25,22 @@ module kz_input_port
   input  kz_node_cfg_t                   node_cfg_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                           region_i,
+  // Binding and dead outputs are not used yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  kz_bank_t        [NumBanks-1:0] bank_i,
+  input  net_mask_t                      link_live_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   output kz_lookup_req_t                 lookup_req_o,
   input  logic                           lookup_gnt_i,
   input  kz_lookup_rsp_t                 lookup_rsp_i,
   output kz_vc_front_t    [NumLanes-1:0] front_o,
   input  logic            [NumLanes-1:0] grant_i,
   input  logic            [NumLanes-1:0] recover_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic            [NumLanes-1:0] reroute_i,
+  input  logic            [NumLanes-1:0] timeout_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output kz_resident_delta_t             count_o,
   output flit_t                          xbar_flit_o,
   output kz_port_events_t                events_o
 );
@@ -436,6 +446,9 @@ module kz_input_port
   end
 
   assign events_o = events_q;
+
+  // Resident counts
+  assign count_o = '0;
 
   // Assertions
 `ifndef SYNTHESIS

@@ -123,12 +123,17 @@ module tb_input_port_env
     .tx_live_i   (tx_live),
     .node_cfg_i  (node_cfg),
     .region_i    (region),
+    .bank_i      ('0),
+    .link_live_i ('1),
     .lookup_req_o(lookup_req),
     .lookup_gnt_i(lookup_gnt),
     .lookup_rsp_i(lookup_rsp),
     .front_o     (front),
     .grant_i     (grant),
     .recover_i   (recover),
+    .reroute_i   ('0),
+    .timeout_i   ('0),
+    .count_o     (),
     .xbar_flit_o (xbar),
     .events_o    (events)
   );
