@@ -15,9 +15,12 @@ module kz_allocator
   input  logic                                            clk_i,
   input  logic                                            rst_ni,
   input  threshold_t                                      threshold_i,
+  input  logic                                            epoch_change_i,
   input  kz_vc_front_t     [NumPorts-1:0][NumLanes-1:0]   front_i,
   output logic             [NumPorts-1:0][NumLanes-1:0]   grant_o,
   output logic             [NumPorts-1:0][NumLanes-1:0]   recover_o,
+  output logic             [NumPorts-1:0][NumLanes-1:0]   reroute_o,
+  output logic             [NumPorts-1:0][NumLanes-1:0]   timeout_o,
   input  port_mask_t                                      out_live_i,
   input  kz_credit_state_t [NumPorts-1:0]                 credit_i,
   output logic             [NumPorts-1:0][NumLanes-1:0]   credit_take_o,
@@ -93,6 +96,14 @@ module kz_allocator
     .credit_take_o (credit_take_o),
     .xbar_sel_o    (xbar_sel_o)
   );
+
+  // Release and timeout, not yet driven
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic epoch_change_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign epoch_change_unused = epoch_change_i;
+  assign reroute_o = '0;
+  assign timeout_o = '0;
 
   // Deadlock detection on the adaptive lane
   always_comb begin

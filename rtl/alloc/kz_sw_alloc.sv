@@ -32,6 +32,8 @@ module kz_sw_alloc
     logic       stamp;
     epoch_t     epoch;
     logic       eject;
+    logic       bound;
+    logic       bank;
   } rewrite_t;
 
   logic         [NumPorts-1:0][WaitWidth-1:0] wait_q;
@@ -95,6 +97,8 @@ module kz_sw_alloc
           in_rewrite[port].stamp = front_i[port][lane].route.stamp;
           in_rewrite[port].epoch = front_i[port][lane].route.epoch;
           in_rewrite[port].eject = front_i[port][lane].route.eject;
+          in_rewrite[port].bound = front_i[port][lane].route.bound;
+          in_rewrite[port].bank = front_i[port][lane].route.bank;
         end
       end
     end
@@ -195,6 +199,9 @@ module kz_sw_alloc
         xbar_sel_q[out].epoch       <= out_rewrite[out].epoch;
         xbar_sel_q[out].eject       <= out_rewrite[out].eject;
         xbar_sel_q[out].eject_cause <= out_rewrite[out].eject ? EjectLostPath : EjectNone;
+        xbar_sel_q[out].drain       <= 1'b0;
+        xbar_sel_q[out].bound       <= out_rewrite[out].bound;
+        xbar_sel_q[out].bank        <= out_rewrite[out].bank;
       end
     end
   end

@@ -23,7 +23,10 @@ module kz_crossbar
     for (int unsigned out = 0; out < NumPorts; out++) begin
       flit_t        flit;
       kz_header_t   header;
+      // Drain and the held-head fields are read by the output port only
+      /* verilator lint_off UNUSEDSIGNAL */
       kz_xbar_sel_t sel;
+      /* verilator lint_on UNUSEDSIGNAL */
       sel  = sel_i[out];
       flit = '0;
       for (int unsigned port = 0; port < NumPorts; port++) begin

@@ -10,12 +10,15 @@ module kz_output_port
   input  logic                            clk_i,
   input  logic                            rst_ni,
   input  flit_t                           flit_i,
+  input  kz_xbar_sel_t                    sel_i,
   output flit_t                           flit_o,
   input  credit_t                         credit_i,
   input  logic                            rx_live_i,
   input  logic                            tx_live_i,
   input  logic             [NumLanes-1:0] credit_take_i,
-  output kz_credit_state_t                credit_state_o
+  output kz_credit_state_t                credit_state_o,
+  output kz_resident_delta_t              count_o,
+  output kz_out_events_t                  events_o
 );
 
   typedef logic [CreditWidth-1:0] count_t;
@@ -77,6 +80,14 @@ module kz_output_port
   end
 
   assign credit_state_o.count = count_q;
+
+  // Drain and held-head counting, not yet driven
+  /* verilator lint_off UNUSEDSIGNAL */
+  kz_xbar_sel_t sel_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign sel_unused = sel_i;
+  assign count_o = '0;
+  assign events_o = '0;
 
   // Assertions
 `ifndef SYNTHESIS

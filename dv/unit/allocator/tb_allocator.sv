@@ -31,6 +31,9 @@ module tb_allocator;
   kz_vc_front_t [NumPorts-1:0][NumLanes-1:0] front;
   logic [NumPorts-1:0][NumLanes-1:0] grant;
   logic [NumPorts-1:0][NumLanes-1:0] recover;
+  logic epoch_change;
+  logic [NumPorts-1:0][NumLanes-1:0] reroute;
+  logic [NumPorts-1:0][NumLanes-1:0] timeout;
   port_mask_t out_live;
   kz_credit_state_t [NumPorts-1:0] credit;
   logic [NumPorts-1:0][NumLanes-1:0] credit_take;
@@ -39,16 +42,19 @@ module tb_allocator;
   kz_allocator #(
     .Cfg(Cfg)
   ) u_dut (
-    .clk_i        (clk),
-    .rst_ni       (rst_n),
-    .threshold_i  (threshold),
-    .front_i      (front),
-    .grant_o      (grant),
-    .recover_o    (recover),
-    .out_live_i   (out_live),
-    .credit_i     (credit),
-    .credit_take_o(credit_take),
-    .xbar_sel_o   (xbar_sel)
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .threshold_i   (threshold),
+    .epoch_change_i(epoch_change),
+    .front_i       (front),
+    .grant_o       (grant),
+    .recover_o     (recover),
+    .reroute_o     (reroute),
+    .timeout_o     (timeout),
+    .out_live_i    (out_live),
+    .credit_i      (credit),
+    .credit_take_o (credit_take),
+    .xbar_sel_o    (xbar_sel)
   );
 
   initial begin
@@ -287,6 +293,7 @@ module tb_allocator;
       out_live[port] = live[port];
     end
     threshold = threshold_setting;
+    epoch_change = 1'b0;
   endfunction
 
   // Registered selection against last cycle's grants, then ownership

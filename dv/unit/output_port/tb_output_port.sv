@@ -12,6 +12,8 @@ module tb_output_port;
     EgressControlDepth: 2,
     LinkHoldCycles: 32,
     LinkSettleCycles: 16,
+    MailboxDepth: 4,
+    EventDepth: 16,
     DetourTable: 1'b1,
     ControlRelay: 1'b1
   };
@@ -29,6 +31,8 @@ module tb_output_port;
   logic [NumPorts-1:0] tx_live;
   logic [NumPorts-1:0][NumLanes-1:0] credit_take;
   kz_credit_state_t [NumPorts-1:0] credit_state;
+  kz_resident_delta_t [NumPorts-1:0] held_count;
+  kz_out_events_t [NumPorts-1:0] out_events;
 
   kz_crossbar #(
     .Cfg   (Cfg),
@@ -49,12 +53,15 @@ module tb_output_port;
       .clk_i         (clk),
       .rst_ni        (rst_n),
       .flit_i        (xbar_out[p]),
+      .sel_i         (sel[p]),
       .flit_o        (out_flit[p]),
       .credit_i      (credit[p]),
       .rx_live_i     (rx_live[p]),
       .tx_live_i     (tx_live[p]),
       .credit_take_i (credit_take[p]),
-      .credit_state_o(credit_state[p])
+      .credit_state_o(credit_state[p]),
+      .count_o       (held_count[p]),
+      .events_o      (out_events[p])
     );
   end
 
