@@ -14,11 +14,17 @@ module kz_reconfig_ctrl
 ) (
   input  logic                                                  clk_i,
   input  logic                                                  rst_ni,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic                                                  enable_i,
+  input  kz_resident_delta_t [2*NumPorts-1:0]                   count_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   input  kz_cfg_req_t                                           cfg_req_i,
   output kz_cfg_rsp_t                                           cfg_rsp_o,
   output kz_bank_t    [        NumBanks-1:0]                    bank_o,
   output logic                                                  region_o,
   output epoch_t                                                current_epoch_o,
+  output kz_drain_status_t [NumBanks-1:0]                       drain_o,
+  output logic                                                  change_o,
   output logic        [        NumBanks-1:0]                    ram_en_o,
   output logic        [        NumBanks-1:0]                    ram_we_o,
   output logic        [        NumBanks-1:0][WordAddrWidth-1:0] ram_addr_o,
@@ -276,6 +282,10 @@ module kz_reconfig_ctrl
     assign ram_addr_o[b]  = ram_addr_q;
     assign ram_wdata_o[b] = ram_wdata_q;
   end
+
+  // Counts are not kept yet
+  assign drain_o  = '0;
+  assign change_o = 1'b0;
 
   // Assertions
 `ifndef SYNTHESIS
