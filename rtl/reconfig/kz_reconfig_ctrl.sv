@@ -1,10 +1,12 @@
-// Table bank state and the configuration path to the tables and the bitmap
+// Table bank state, resident counts and the configuration path to the tables
 //
 // The register block hands over one operation at a time. Bank commands and
 // bitmap accesses finish in a cycle or two. A table write reads the two-entry
 // word, replaces one half and writes it back, because the macro has no write
 // mask. Every RAM control is driven from a register, so the lookup pipeline can
-// use it to hold the bank off in the same cycle.
+// use it to hold the bank off in the same cycle. The resident count changes of
+// the fourteen ports are summed in one registered stage and added in the next,
+// so a retire looks at the count, the sum stage and this cycle's increments.
 module kz_reconfig_ctrl
   import kz_pkg::*;
 #(
@@ -14,10 +16,8 @@ module kz_reconfig_ctrl
 ) (
   input  logic                                                  clk_i,
   input  logic                                                  rst_ni,
-  /* verilator lint_off UNUSEDSIGNAL */
   input  logic                                                  enable_i,
   input  kz_resident_delta_t [2*NumPorts-1:0]                   count_i,
-  /* verilator lint_on UNUSEDSIGNAL */
   input  kz_cfg_req_t                                           cfg_req_i,
   output kz_cfg_rsp_t                                           cfg_rsp_o,
   output kz_bank_t    [        NumBanks-1:0]                    bank_o,
@@ -37,6 +37,7 @@ module kz_reconfig_ctrl
 );
 
   localparam int unsigned EntryWidth = entry_width(Cfg);
+  localparam int unsigned TreeLeaves = 16;
 
   // Bank command fields in the write data
   localparam int unsigned CmdLsb = 0;
@@ -76,6 +77,7 @@ module kz_reconfig_ctrl
   epoch_t cmd_epoch;
   logic cmd_region;
   logic [NumBanks-1:0] bank_loaded;
+  logic [NumBanks-1:0] retire_ok;
   logic commit_bank;
   kz_bank_t [NumBanks-1:0] cmd_bank_d;
   logic cmd_error;
@@ -98,7 +100,7 @@ module kz_reconfig_ctrl
     case (cmd)
       // An epoch must name one live bank, or escape lookups would be ambiguous
       BankCmdArm: begin
-        if (bank_q[cmd_bank].state == BankFree &&
+        if (enable_i && bank_q[cmd_bank].state == BankFree &&
             !(bank_q[!cmd_bank].state != BankFree && bank_q[!cmd_bank].epoch == cmd_epoch)) begin
           cmd_bank_d[cmd_bank].state = BankLoaded;
           cmd_bank_d[cmd_bank].epoch = cmd_epoch;
@@ -107,7 +109,7 @@ module kz_reconfig_ctrl
         end
       end
       BankCmdCommit: begin
-        if (|bank_loaded) begin
+        if (enable_i && |bank_loaded) begin
           for (int unsigned b = 0; b < NumBanks; b++) begin
             if (bank_q[b].state == BankCurrent) begin
               cmd_bank_d[b].state = BankDraining;
@@ -117,10 +119,83 @@ module kz_reconfig_ctrl
           cmd_error = 1'b0;
         end
       end
+      BankCmdRetire: begin
+        if (retire_ok[cmd_bank]) begin
+          cmd_bank_d[cmd_bank].state = BankFree;
+          cmd_error = 1'b0;
+        end
+      end
       default: begin
         cmd_error = 1'b1;
       end
     endcase
+  end
+
+  // Resident counts
+  logic [NumBanks-1:0][ResidentWidth-1:0] inc_sum;
+  logic [NumBanks-1:0][ResidentWidth-1:0] dec_sum;
+  logic [NumBanks-1:0] inc_now;
+  logic [NumBanks-1:0][ResidentWidth-1:0] inc_sum_q;
+  logic [NumBanks-1:0][ResidentWidth-1:0] dec_sum_q;
+  logic [NumBanks-1:0] moved_q;
+  logic [NumBanks-1:0][ResidentWidth-1:0] resident_q;
+  logic [NumBanks-1:0][BankEventWidth-1:0] events_q;
+
+  // Pairwise adder tree, so the sum is four adders deep and not fourteen
+  function automatic logic [ResidentWidth-1:0] tree_sum(
+      input logic [TreeLeaves-1:0][DeltaWidth-1:0] leaf);
+    logic [TreeLeaves-1:0][ResidentWidth-1:0] level;
+    for (int unsigned i = 0; i < TreeLeaves; i++) begin
+      level[i] = ResidentWidth'(leaf[i]);
+    end
+    for (int unsigned width = TreeLeaves / 2; width > 0; width /= 2) begin
+      for (int unsigned i = 0; i < width; i++) begin
+        level[i] = level[2*i] + level[2*i+1];
+      end
+    end
+    return level[0];
+  endfunction
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_sum
+    logic [TreeLeaves-1:0][DeltaWidth-1:0] inc_leaf;
+    logic [TreeLeaves-1:0][DeltaWidth-1:0] dec_leaf;
+
+    always_comb begin
+      inc_leaf = '0;
+      dec_leaf = '0;
+      for (int unsigned p = 0; p < 2 * NumPorts; p++) begin
+        inc_leaf[p] = count_i[p].inc[b];
+        dec_leaf[p] = count_i[p].dec[b];
+      end
+    end
+
+    assign inc_sum[b] = tree_sum(inc_leaf);
+    assign dec_sum[b] = tree_sum(dec_leaf);
+    assign inc_now[b] = inc_leaf != '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inc_sum_q <= '0;
+      dec_sum_q <= '0;
+      moved_q <= '0;
+      resident_q <= '0;
+      events_q <= '0;
+    end else begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        inc_sum_q[b] <= inc_sum[b];
+        dec_sum_q[b] <= dec_sum[b];
+        moved_q[b] <= (inc_sum[b] != '0) || (dec_sum[b] != '0);
+        resident_q[b] <= resident_q[b] + inc_sum_q[b] - dec_sum_q[b];
+        events_q[b] <= events_q[b] + BankEventWidth'(moved_q[b]);
+      end
+    end
+  end
+
+  // A retire must also see what is still in the sum stage and what arrives now
+  for (genvar b = 0; b < NumBanks; b++) begin : g_retire
+    assign retire_ok[b] = bank_q[b].state == BankDraining && resident_q[b] == '0 && !moved_q[b]
+        && !inc_now[b];
   end
 
   // Word merge for a single-entry write
@@ -242,6 +317,8 @@ module kz_reconfig_ctrl
   kz_bank_t [NumBanks-1:0] bank_next;
   logic region_d;
   epoch_t current_epoch_d;
+  logic change_d;
+  logic change_q;
 
   assign bank_next = (state_q == StIdle && cfg_req_i.valid && cfg_req_i.op == CfgBankCmd)
       ? cmd_bank_d : bank_q;
@@ -249,7 +326,9 @@ module kz_reconfig_ctrl
   always_comb begin
     region_d = 1'b0;
     current_epoch_d = '0;
+    change_d = 1'b0;
     for (int unsigned b = 0; b < NumBanks; b++) begin
+      change_d |= bank_next[b].state inside {BankLoaded, BankDraining};
       if (bank_next[b].state == BankCurrent) begin
         region_d = Cfg.DetourTable && bank_next[b].region;
         current_epoch_d = bank_next[b].epoch;
@@ -261,9 +340,11 @@ module kz_reconfig_ctrl
     if (!rst_ni) begin
       region_q <= 1'b0;
       current_epoch_q <= '0;
+      change_q <= 1'b0;
     end else begin
       region_q <= region_d;
       current_epoch_q <= current_epoch_d;
+      change_q <= change_d;
     end
   end
 
@@ -283,9 +364,12 @@ module kz_reconfig_ctrl
     assign ram_wdata_o[b] = ram_wdata_q;
   end
 
-  // Counts are not kept yet
-  assign drain_o  = '0;
-  assign change_o = 1'b0;
+  assign change_o = change_q;
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_drain
+    assign drain_o[b].resident = resident_q[b];
+    assign drain_o[b].events   = events_q[b];
+  end
 
   // Assertions
 `ifndef SYNTHESIS
@@ -322,6 +406,22 @@ module kz_reconfig_ctrl
     a_write_free_bank :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       ram_we_o[b] |-> bank_o[b].state == BankFree);
+    a_count_no_underflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(resident_q[b]) + int'(inc_sum_q[b]) >= int'(dec_sum_q[b]));
+    a_count_no_overflow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(resident_q[b]) + int'(inc_sum_q[b]) - int'(dec_sum_q[b]) < (1 << ResidentWidth));
+    a_retire_empty_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bank_q[b].state == BankDraining && bank_next[b].state == BankFree |->
+        resident_q[b] == '0 && !moved_q[b] && !inc_now[b]);
+    a_no_count_into_free_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      inc_now[b] |-> bank_q[b].state != BankFree);
+    a_free_bank_empty :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bank_o[b].state == BankFree |-> resident_q[b] == '0);
   end
 `endif
 

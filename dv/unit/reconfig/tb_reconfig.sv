@@ -1,4 +1,5 @@
-// Reconfiguration controller with the table banks, checked against a reference model
+// Reconfiguration controller with the table banks and resident counts, checked against a
+// reference model
 module tb_reconfig;
   import kz_pkg::*;
 
@@ -9,6 +10,9 @@ module tb_reconfig;
   localparam int unsigned NumDeadReads = NumBanks + 1;
   localparam time ClkPeriod = 10ns;
   localparam int unsigned DoneTimeout = 20;
+  localparam int unsigned NumCountPorts = 2 * NumPorts;
+  localparam int unsigned CountCeiling = 240;
+  localparam int unsigned DeltaMax = (1 << DeltaWidth) - 1;
 
   typedef enum int unsigned {
     SeenArm,
@@ -17,6 +21,15 @@ module tb_reconfig;
     SeenCommitBoth,
     SeenCommitError,
     SeenRetireError,
+    SeenRetire,
+    SeenRetireCount,
+    SeenRetireStage,
+    SeenRetireSameCycle,
+    SeenRetireDisabled,
+    SeenArmDisabled,
+    SeenCommitDisabled,
+    SeenCountHigh,
+    SeenCountBothWays,
     SeenNoneError,
     SeenTableWrite,
     SeenTableWriteError,
@@ -33,6 +46,10 @@ module tb_reconfig;
   logic clk;
   logic rst_n;
 
+  logic enable;
+  kz_resident_delta_t [NumCountPorts-1:0] count;
+  kz_drain_status_t [NumBanks-1:0] drain;
+  logic change;
   kz_cfg_req_t cfg_req;
   kz_cfg_rsp_t cfg_rsp;
   kz_bank_t [NumBanks-1:0] bank;
@@ -55,15 +72,15 @@ module tb_reconfig;
   ) u_reconfig (
     .clk_i          (clk),
     .rst_ni         (rst_n),
-    .enable_i       (1'b1),
-    .count_i        ('0),
+    .enable_i       (enable),
+    .count_i        (count),
     .cfg_req_i      (cfg_req),
     .cfg_rsp_o      (cfg_rsp),
     .bank_o         (bank),
     .region_o       (region),
     .current_epoch_o(current_epoch),
-    .drain_o        (),
-    .change_o       (),
+    .drain_o        (drain),
+    .change_o       (change),
     .ram_en_o       (ram_en),
     .ram_we_o       (ram_we),
     .ram_addr_o     (ram_addr),
@@ -108,6 +125,22 @@ module tb_reconfig;
   bit table_known[NumBanks][NumNodes];
   logic [BitmapWordWidth-1:0] bitmap_model[BitmapWords];
 
+  // Count model. A delta reaches the drain view two cycles after it arrives, and a
+  // retire is refused while a delta of the last cycle or an increment of its own
+  // cycle is in flight.
+  int unsigned total_model[NumBanks];
+  int unsigned view_resident[NumBanks];
+  int unsigned view_events[NumBanks];
+  int unsigned prev_inc[NumBanks];
+  int unsigned prev_dec[NumBanks];
+  bit prev_moved[NumBanks];
+  int unsigned now_inc[NumBanks];
+  int unsigned now_dec[NumBanks];
+  int unsigned delta_pct;
+  int unsigned inc_bias;
+  bit drain_only;
+  int unsigned count_checks;
+
   // Operation in flight and its expected answer
   bit in_flight;
   int unsigned in_flight_cycles;
@@ -131,6 +164,14 @@ module tb_reconfig;
       for (int n = 0; n < NumNodes; n++) table_known[b][n] = 1'b0;
     end
     for (int w = 0; w < BitmapWords; w++) bitmap_model[w] = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      total_model[b] = 0;
+      view_resident[b] = 0;
+      view_events[b] = 0;
+      prev_inc[b] = 0;
+      prev_dec[b] = 0;
+      prev_moved[b] = 1'b0;
+    end
     in_flight = 1'b0;
     bitmap_pending = 1'b0;
   endfunction
@@ -150,7 +191,10 @@ module tb_reconfig;
       CfgBankCmd: begin
         cmd = bank_cmd_e'(request.data[1:0]);
         cmd_bank = int'(request.data[4]);
-        if (cmd == BankCmdArm) begin
+        if ((cmd == BankCmdArm || cmd == BankCmdCommit) && !enable) begin
+          want_error = 1'b1;
+          seen[(cmd==BankCmdArm)?SeenArmDisabled : SeenCommitDisabled]++;
+        end else if (cmd == BankCmdArm) begin
           if (bank_model[cmd_bank].state == BankFree &&
               !(bank_model[1-cmd_bank].state != BankFree &&
                 bank_model[1-cmd_bank].epoch == request.data[11:8])) begin
@@ -185,9 +229,27 @@ module tb_reconfig;
             bank_model[commit_bank].state = BankCurrent;
             seen[SeenCommit]++;
           end
+        end else if (cmd == BankCmdRetire) begin
+          if (bank_model[cmd_bank].state != BankDraining) begin
+            want_error = 1'b1;
+            seen[SeenRetireError]++;
+          end else if (total_model[cmd_bank] != 0) begin
+            want_error = 1'b1;
+            seen[SeenRetireCount]++;
+          end else if (prev_moved[cmd_bank]) begin
+            want_error = 1'b1;
+            seen[SeenRetireStage]++;
+          end else if (now_inc[cmd_bank] != 0) begin
+            want_error = 1'b1;
+            seen[SeenRetireSameCycle]++;
+          end else begin
+            bank_model[cmd_bank].state = BankFree;
+            seen[SeenRetire]++;
+            if (!enable) seen[SeenRetireDisabled]++;
+          end
         end else begin
           want_error = 1'b1;
-          seen[(cmd==BankCmdRetire)?SeenRetireError : SeenNoneError]++;
+          seen[SeenNoneError]++;
         end
       end
       CfgTableWrite: begin
@@ -230,6 +292,33 @@ module tb_reconfig;
     epoch_t want_epoch;
 
     if (!rst_n) return;
+
+    // This cycle's deltas
+    for (int b = 0; b < NumBanks; b++) begin
+      now_inc[b] = 0;
+      now_dec[b] = 0;
+      for (int p = 0; p < NumCountPorts; p++) begin
+        now_inc[b] += count[p].inc[b];
+        now_dec[b] += count[p].dec[b];
+      end
+    end
+
+    // Drain view and the change flag, both registered
+    for (int b = 0; b < NumBanks; b++) begin
+      count_checks++;
+      if (drain[b].resident !== ResidentWidth'(view_resident[b]) ||
+          drain[b].events !== BankEventWidth'(view_events[b])) begin
+        $error("bank %0d drain view: resident %0d events %0d, want %0d %0d", b,
+               drain[b].resident, drain[b].events, view_resident[b], view_events[b]);
+        errors++;
+      end
+    end
+    if (change !== (bank_model[0].state inside {BankLoaded, BankDraining} ||
+                    bank_model[1].state inside {BankLoaded, BankDraining})) begin
+      $error("change flag %b with banks %s %s", change, bank_model[0].state.name(),
+             bank_model[1].state.name());
+      errors++;
+    end
 
     // Bank view
     want_region = 1'b0;
@@ -318,6 +407,47 @@ module tb_reconfig;
       flight_req = cfg_req;
       model_issue(cfg_req);
     end
+
+    // Deltas move the true count now and the drain view two cycles on
+    for (int b = 0; b < NumBanks; b++) begin
+      view_resident[b] = view_resident[b] + prev_inc[b] - prev_dec[b];
+      if (prev_moved[b]) view_events[b] = (view_events[b] + 1) % (1 << BankEventWidth);
+      total_model[b] = total_model[b] + now_inc[b] - now_dec[b];
+      prev_inc[b] = now_inc[b];
+      prev_dec[b] = now_dec[b];
+      prev_moved[b] = (now_inc[b] != 0) || (now_dec[b] != 0);
+      if (now_inc[b] != 0 && now_dec[b] != 0) seen[SeenCountBothWays]++;
+      if (total_model[b] > 200) seen[SeenCountHigh]++;
+    end
+  endtask
+
+  // Random deltas for the next cycle: increments only into live banks, decrements
+  // only of what is counted, and the count kept below its width
+  task automatic drive_counts();
+    int unsigned room_inc;
+    int unsigned room_dec;
+    int unsigned amount;
+    count = '0;
+    if (!rst_n || $urandom_range(99) >= delta_pct) return;
+    for (int b = 0; b < NumBanks; b++) begin
+      room_inc = (bank_model[b].state == BankFree || drain_only ||
+                  total_model[b] >= CountCeiling) ? 0 : CountCeiling - total_model[b];
+      room_dec = total_model[b];
+      for (int p = 0; p < NumCountPorts; p++) begin
+        if ($urandom_range(99) < inc_bias && room_inc != 0) begin
+          amount = $urandom_range(($urandom_range(7) == 0) ? DeltaMax : 2, 1);
+          if (amount > room_inc) amount = room_inc;
+          count[p].inc[b] = DeltaWidth'(amount);
+          room_inc -= amount;
+        end
+        if ($urandom_range(99) < 30 && room_dec != 0) begin
+          amount = $urandom_range(($urandom_range(7) == 0) ? DeltaMax : 2, 1);
+          if (amount > room_dec) amount = room_dec;
+          count[p].dec[b] = DeltaWidth'(amount);
+          room_dec -= amount;
+        end
+      end
+    end
   endtask
 
   task automatic tick();
@@ -326,6 +456,7 @@ module tb_reconfig;
     @(posedge clk);
     #(ClkPeriod / 10);
     for (int r = 0; r < NumDeadReads; r++) dead_addr[r] = node_t'($urandom());
+    drive_counts();
   endtask
 
   // One operation, the request held for exactly one cycle
@@ -398,10 +529,19 @@ module tb_reconfig;
     repeat (cycles_in) tick();
     rst_n   = 1'b0;
     cfg_req = '0;
+    count   = '0;
     // A logic reset leaves the RAM alone, but we treat its contents as lost
     model_reset();
     repeat (3) tick();
     rst_n = 1'b1;
+  endtask
+
+  // One cycle of directed deltas from one port
+  task automatic pulse_count(input int unsigned port, input int unsigned b, input int unsigned inc,
+                             input int unsigned dec);
+    count[port].inc[b] = DeltaWidth'(inc);
+    count[port].dec[b] = DeltaWidth'(dec);
+    tick();
   endtask
 
   // Write an entry, then its neighbour in the same word, and read both back
@@ -461,6 +601,12 @@ module tb_reconfig;
     ops_checked = 0;
     for (int s = 0; s < NumSeen; s++) seen[s] = 0;
     cfg_req = '0;
+    count = '0;
+    enable = 1'b1;
+    delta_pct = 0;
+    inc_bias = 0;
+    drain_only = 1'b0;
+    count_checks = 0;
     dead_addr = '0;
     done_seen = 1'b0;
     flight_req = '0;
@@ -543,13 +689,101 @@ module tb_reconfig;
     expect_state(0, BankCurrent);
     expect_state(1, BankDraining);
 
-    // Random operations, resets now and then, some in the middle of an operation
-    for (int round = 0; round < 20; round++) begin
+    // Retire against the counts: bank 0 draining, bank 1 current
+    apply_reset(0);
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdArm, 1'b0, 4'd1, 1'b0), rsp);
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdCommit, 1'b0, 4'd0, 1'b0), rsp);
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdArm, 1'b1, 4'd2, 1'b0), rsp);
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdCommit, 1'b0, 4'd0, 1'b0), rsp);
+    expect_state(0, BankDraining);
+    pulse_count(2, 0, 3, 0);
+    pulse_count(NumPorts + 3, 1, 2, 0);
+    repeat (3) tick();
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdRetire, 1'b0, 4'd0, 1'b0), rsp);
+    expect_error(rsp, 1'b1, "retire with three heads counted");
+    pulse_count(NumPorts + 2, 0, 0, 3);
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdRetire, 1'b0, 4'd0, 1'b0), rsp);
+    expect_error(rsp, 1'b1, "retire right behind the last decrement");
+    count[5].inc[0] = 1;
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdRetire, 1'b0, 4'd0, 1'b0), rsp);
+    expect_error(rsp, 1'b1, "retire in the cycle of an increment");
+    expect_state(0, BankDraining);
+    pulse_count(5, 0, 0, 1);
+    tick();
+    pulse_count(4, 0, 2, 0);
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdRetire, 1'b0, 4'd0, 1'b0), rsp);
+    expect_error(rsp, 1'b1, "retire right behind an increment into an empty bank");
+    pulse_count(4, 0, 0, 2);
+    tick();
+    pulse_count(4, 0, 1, 0);
+    pulse_count(6, 0, 0, 1);
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdRetire, 1'b0, 4'd0, 1'b0), rsp);
+    expect_error(rsp, 1'b1, "retire right behind a decrement to zero");
+    tick();
+    count[1].inc[1] = 4;
+    count[NumPorts].dec[1] = 1;
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdRetire, 1'b0, 4'd0, 1'b0), rsp);
+    expect_error(rsp, 1'b0, "retire of an empty bank while the other one counts");
+    expect_state(0, BankFree);
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdRetire, 1'b1, 4'd0, 1'b0), rsp);
+    expect_error(rsp, 1'b1, "retire of the current bank");
+
+    // Arm and commit wait for enable, retire does not
+    enable = 1'b0;
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdArm, 1'b0, 4'd3, 1'b0), rsp);
+    expect_error(rsp, 1'b1, "arm while disabled");
+    expect_state(0, BankFree);
+    enable = 1'b1;
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdArm, 1'b0, 4'd3, 1'b0), rsp);
+    expect_error(rsp, 1'b0, "arm once enabled");
+    enable = 1'b0;
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdCommit, 1'b0, 4'd0, 1'b0), rsp);
+    expect_error(rsp, 1'b1, "commit while disabled");
+    expect_state(0, BankLoaded);
+    enable = 1'b1;
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdCommit, 1'b0, 4'd0, 1'b0), rsp);
+    expect_error(rsp, 1'b0, "commit once enabled");
+    expect_state(1, BankDraining);
+    pulse_count(NumPorts + 6, 1, 0, 5);
+    tick();
+    enable = 1'b0;
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdRetire, 1'b1, 4'd0, 1'b0), rsp);
+    expect_error(rsp, 1'b0, "retire while disabled");
+    expect_state(1, BankFree);
+    enable = 1'b1;
+
+    // Reset clears the counts and event counters and frees the banks
+    for (int p = 0; p < NumCountPorts; p++) pulse_count(p, 0, 5, 0);
+    repeat (3) tick();
+    if (drain[0].resident !== ResidentWidth'(5 * NumCountPorts)) begin
+      $error("resident count %0d before the reset", drain[0].resident);
+      errors++;
+    end
+    apply_reset(0);
+    tick();
+    if (drain !== '0 || bank !== '0) begin
+      $error("counts %h or banks %h not cleared by the reset", drain, bank);
+      errors++;
+    end
+
+    // Random operations and deltas, resets now and then, some in the middle of an operation
+    for (int round = 0; round < 40; round++) begin
+      enable = $urandom_range(9) != 0;
+      delta_pct = $urandom_range(100);
+      inc_bias = $urandom_range(5, 40);
+      drain_only = $urandom_range(2) == 0;
       apply_reset(0);
       for (int n = 0; n < 150; n++) begin
         random_op();
         // Next request in the cycle of the answer, or a few cycles later
         if ($urandom_range(1) == 1) tick();
+      end
+      // Drain the counts and retire whatever drains
+      drain_only = 1'b1;
+      delta_pct = 50;
+      repeat (40) tick();
+      for (int b = 0; b < NumBanks; b++) begin
+        do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdRetire, 1'(b), 4'd0, 1'b0), rsp);
       end
       // Leave an operation in flight and reset under it
       cfg_req.valid = 1'b1;
@@ -570,7 +804,7 @@ module tb_reconfig;
         errors++;
       end
     end
-    $display("%0d operations checked", ops_checked);
+    $display("%0d operations and %0d drain views checked", ops_checked, count_checks);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
