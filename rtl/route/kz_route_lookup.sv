@@ -1,7 +1,7 @@
 // Shared table lookup for the seven input ports
 //
 // In the first cycle each request picks its bank (the current bank for detour
-// and recovery, the live bank whose epoch equals the stamp for escape), and one
+// and recovery, the bank it is bound to for escape and control), and one
 // round-robin arbiter per bank grants one port and drives the RAM address. In
 // the second cycle the entry read for each bank is combined with the live links,
 // the phase and the dead-node bit into a route for the granted port. Requests
@@ -55,13 +55,11 @@ module kz_route_lookup
   } direct_t;
 
   // Bank states
-  logic [NumBanks-1:0] bank_live;
   logic [NumBanks-1:0] bank_current;
   logic has_current;
   logic current_bank;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank_state
-    assign bank_live[b] = bank_i[b].state != BankFree;
     assign bank_current[b] = bank_i[b].state == BankCurrent;
   end
 
@@ -75,20 +73,12 @@ module kz_route_lookup
   logic [NumPorts-1:0] direct_req;
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port_req
-    logic [NumBanks-1:0] epoch_match;
-    logic escape_bank;
-
-    for (genvar b = 0; b < NumBanks; b++) begin : g_match
-      assign epoch_match[b] = bank_live[b] && (bank_i[b].epoch == req_i[p].epoch);
-    end
-
-    // Should both live banks carry the stamp, the current one is read
-    assign escape_bank = epoch_match[1] && (!epoch_match[0] || bank_current[1]);
-
+    // The bound bank stays live while the head is counted in it, so its state is
+    // not checked here
     always_comb begin
       if (req_i[p].kind == LookupEscape) begin
-        use_ram[p]   = |epoch_match;
-        port_bank[p] = escape_bank;
+        use_ram[p]   = req_i[p].bound;
+        port_bank[p] = req_i[p].bank;
       end else begin
         use_ram[p]   = has_current;
         port_bank[p] = current_bank;
@@ -205,13 +195,16 @@ module kz_route_lookup
       bank_route[b].epoch = read_q[b].epoch;
 
       case (read_q[b].kind)
+        // Both are counted in the bank read, whatever the outcome
         LookupEscape, LookupRecover: begin
           bank_route[b].lane  = (read_q[b].kind == LookupEscape) ? read_q[b].lane : LaneEscape;
           bank_route[b].stamp = 1'b1;
+          bank_route[b].bound = 1'b1;
           if (dead_i[b]) begin
             bank_route[b].discard = 1'b1;
           end else if (legal == '0) begin
             bank_route[b].eject = 1'b1;
+            bank_route[b].eject_cause = EjectLostPath;
             bank_route[b].to_local = 1'b1;
             bank_route[b].ports[PortLocal] = 1'b1;
           end else begin
@@ -235,13 +228,15 @@ module kz_route_lookup
   for (genvar p = 0; p < NumPorts; p++) begin : g_rsp
     kz_route_t direct_route;
 
-    // With no bank to read, escape and recovery lose their path. A detour with
-    // no current bank gets no ports and waits for the deadlock detector.
+    // An unbound escape head and a recovery with no current bank lose their
+    // path. A detour with no current bank gets no ports and waits for the
+    // deadlock detector.
     always_comb begin
       direct_route = '0;
       if (direct_q[p].kind == LookupEscape || direct_q[p].kind == LookupRecover) begin
         direct_route.lane = (direct_q[p].kind == LookupEscape) ? direct_q[p].lane : LaneEscape;
         direct_route.eject = 1'b1;
+        direct_route.eject_cause = EjectLostPath;
         direct_route.to_local = 1'b1;
         direct_route.ports[PortLocal] = 1'b1;
       end else begin
@@ -281,6 +276,9 @@ module kz_route_lookup
     a_escape_reads_its_epoch :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       ram_en_o[b] && winner[b].kind == LookupEscape |-> winner[b].epoch == bank_i[b].epoch);
+    a_escape_reads_bound_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ram_en_o[b] && winner[b].kind == LookupEscape |-> winner[b].bound && winner[b].bank == 1'(b));
   end
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port_assert
@@ -323,6 +321,12 @@ module kz_route_lookup
     a_escape_epoch :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       response.valid && escape_q && response.route.stamp |-> response.route.epoch == epoch_q);
+    a_eject_has_cause :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      response.valid |-> response.route.eject == (response.route.eject_cause != EjectNone));
+    a_stamp_is_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      response.valid |-> response.route.stamp == response.route.bound);
   end
 `endif
 

@@ -27,7 +27,10 @@ module tb_route_lookup;
     SeenRecoverEject,
     SeenRecoverDead,
     SeenRecoverNoBank,
-    SeenEpochTie,
+    SeenUnboundEpochLive,
+    SeenBoundLoaded,
+    SeenBoundDraining,
+    SeenAllLinksDead,
     SeenBothBanks,
     SeenBusyHold,
     NumSeen
@@ -136,33 +139,24 @@ module tb_route_lookup;
   int unsigned cfg_write_pct;
   int unsigned bitmap_write_pct;
   int unsigned epoch_random_pct;
+  int unsigned unbound_pct;
   bit kind_fixed;
   lookup_kind_e fixed_kind;
   logic [NumBanks-1:0] busy_forced;
 
-  // Model of the bank choice, written from the bank rules
+  // Model of the bank choice, written from the bank rules: escape and control
+  // read the bound bank, detour and recovery the current one
   function automatic void choose_bank(input kz_lookup_req_t request, output bit use_ram,
                                       output int unsigned bank_index);
-    bit live[NumBanks];
     bit current[NumBanks];
-    bit match[NumBanks];
     for (int b = 0; b < NumBanks; b++) begin
-      live[b] = bank[b].state != BankFree;
       current[b] = bank[b].state == BankCurrent;
-      match[b] = live[b] && bank[b].epoch == request.epoch;
     end
     use_ram = 1'b1;
     bank_index = 0;
     if (request.kind == LookupEscape) begin
-      if (match[0] && match[1]) begin
-        bank_index = current[1] ? 1 : 0;
-      end else if (match[0]) begin
-        bank_index = 0;
-      end else if (match[1]) begin
-        bank_index = 1;
-      end else begin
-        use_ram = 1'b0;
-      end
+      use_ram = request.bound;
+      bank_index = int'(request.bank);
     end else begin
       if (current[0]) begin
         bank_index = 0;
@@ -192,6 +186,7 @@ module tb_route_lookup;
       end else begin
         route.lane = (pend.kind == LookupEscape) ? pend.lane : LaneEscape;
         route.eject = 1'b1;
+        route.eject_cause = EjectLostPath;
         route.to_local = 1'b1;
         route.ports = 7'b000_0001;
         seen[(pend.kind==LookupEscape)?SeenEscapeNoBank : SeenRecoverNoBank]++;
@@ -221,7 +216,9 @@ module tb_route_lookup;
     phase = (pend.kind == LookupEscape) ? pend.phase : 1'b0;
     route.lane = (pend.kind == LookupEscape) ? pend.lane : LaneEscape;
     route.stamp = 1'b1;
+    route.bound = 1'b1;
     legal = (phase ? down_mask : (up_mask | down_mask)) & live;
+    if (live == '0) seen[SeenAllLinksDead]++;
     if (pend.kind == LookupEscape && pend.lane == LaneControl) seen[SeenEscapeControl]++;
     if (pend.kind == LookupEscape && phase) seen[SeenEscapeDownPhase]++;
     if (dead_model[pend.dest]) begin
@@ -229,6 +226,7 @@ module tb_route_lookup;
       seen[(pend.kind==LookupEscape)?SeenEscapeDead : SeenRecoverDead]++;
     end else if (legal == '0) begin
       route.eject = 1'b1;
+      route.eject_cause = EjectLostPath;
       route.to_local = 1'b1;
       route.ports = 7'b000_0001;
       seen[(pend.kind==LookupEscape)?SeenEscapeEject : SeenRecoverEject]++;
@@ -242,14 +240,16 @@ module tb_route_lookup;
 
   function automatic string route_text(input kz_route_t route);
     return $sformatf(
-        "ports=%b down=%b lane=%0d discard=%b eject=%b local=%b stamp=%b bank=%b epoch=%0d",
+        "ports=%b down=%b lane=%0d discard=%b eject=%b cause=%0d local=%b stamp=%b bound=%b bank=%b epoch=%0d",
         route.ports,
         route.down,
         route.lane,
         route.discard,
         route.eject,
+        route.eject_cause,
         route.to_local,
         route.stamp,
+        route.bound,
         route.bank,
         route.epoch
     );
@@ -275,12 +275,58 @@ module tb_route_lookup;
     end else begin
       request.epoch = epoch_t'($urandom_range(15));
     end
+    bind_request(request);
     return request;
+  endfunction
+
+  // An escape head is bound, as the input port would bind it, to a live bank of
+  // its epoch. Some heads stay unbound although a bank of their epoch is live,
+  // as one written before the arm would.
+  function automatic void bind_request(ref kz_lookup_req_t request);
+    bit live[NumBanks];
+    request.bound = 1'b0;
+    request.bank  = 1'b0;
+    if (request.kind != LookupEscape) begin
+      // Recovery ignores the fields, which may hold anything
+      request.bound = 1'($urandom_range(1));
+      request.bank  = 1'($urandom_range(1));
+      return;
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      live[b] = bank[b].state != BankFree && bank[b].epoch == request.epoch;
+    end
+    if ($urandom_range(99) < unbound_pct) return;
+    for (int b = 0; b < NumBanks; b++) begin
+      if (live[b] && (!live[1-b] || $urandom_range(1) == 0)) begin
+        request.bound = 1'b1;
+        request.bank  = 1'(b);
+        return;
+      end
+    end
+  endfunction
+
+  // A bank change keeps the bound heads whose bank is still live with their epoch,
+  // and replaces the others, whose binding could not have happened
+  function automatic void rebind_held();
+    for (int p = 0; p < NumPorts; p++) begin
+      if (req[p].valid && req[p].kind == LookupEscape && req[p].bound &&
+          (bank[req[p].bank].state == BankFree || bank[req[p].bank].epoch != req[p].epoch)) begin
+        req[p] = random_request();
+      end
+    end
   endfunction
 
   // A held request may want the other bank after a bank change
   function automatic void clear_waits();
     for (int p = 0; p < NumPorts; p++) wait_count[p] = 0;
+  endfunction
+
+  // Bank states set by a directed phase
+  function automatic void set_banks(input kz_bank_t bank0, input kz_bank_t bank1);
+    bank[0] = bank0;
+    bank[1] = bank1;
+    rebind_held();
+    clear_waits();
   endfunction
 
   // Random bank states with at most one current bank
@@ -296,6 +342,7 @@ module tb_route_lookup;
     if ($urandom_range(7) == 0) begin
       bank[1].epoch = bank[0].epoch;
     end
+    rebind_held();
     clear_waits();
   endfunction
 
@@ -399,10 +446,13 @@ module tb_route_lookup;
     end
     if (bank_grants[0] != 0 && bank_grants[1] != 0) seen[SeenBothBanks]++;
     for (int p = 0; p < NumPorts; p++) begin
-      if (req[p].valid && req[p].kind == LookupEscape && bank[0].state != BankFree
-          && bank[1].state != BankFree && bank[0].epoch == bank[1].epoch
-          && bank[0].epoch == req[p].epoch && gnt[p]) begin
-        seen[SeenEpochTie]++;
+      if (req[p].valid && req[p].kind == LookupEscape && gnt[p]) begin
+        if (!req[p].bound && ((bank[0].state != BankFree && bank[0].epoch == req[p].epoch) ||
+                              (bank[1].state != BankFree && bank[1].epoch == req[p].epoch))) begin
+          seen[SeenUnboundEpochLive]++;
+        end
+        if (req[p].bound && bank[req[p].bank].state == BankLoaded) seen[SeenBoundLoaded]++;
+        if (req[p].bound && bank[req[p].bank].state == BankDraining) seen[SeenBoundDraining]++;
       end
     end
 
@@ -520,6 +570,7 @@ module tb_route_lookup;
     cfg_write_pct = cfg_write;
     bitmap_write_pct = bitmap_write;
     epoch_random_pct = 30;
+    unbound_pct = 15;
     kind_fixed = 1'b0;
     busy_forced = '0;
   endtask
@@ -584,6 +635,7 @@ module tb_route_lookup;
     run_cycles(20);
     set_phase(100, busy, 0, 5, 0, 0);
     epoch_random_pct = 0;
+    unbound_pct = 0;
     kind_fixed = 1'b1;
     fixed_kind = kind;
     for (int p = 0; p < NumPorts; p++) grant_count[p] = 0;
@@ -641,20 +693,34 @@ module tb_route_lookup;
     end
 
     // Full load on the current bank and on one escape bank
-    bank[0]   = '{state: BankCurrent, epoch: 4'd3, region: 1'b1};
-    bank[1]   = '{state: BankLoaded, epoch: 4'd9, region: 1'b0};
     link_live = '1;
-    clear_waits();
+    set_banks('{state: BankCurrent, epoch: 4'd3, region: 1'b1},
+              '{state: BankLoaded, epoch: 4'd9, region: 1'b0});
     fairness_phase(LookupDetour, 0);
     fairness_phase(LookupRecover, 30);
-    bank[0].epoch = 4'd9;
-    clear_waits();
+    set_banks('{state: BankCurrent, epoch: 4'd3, region: 1'b1},
+              '{state: BankFree, epoch: 4'd3, region: 1'b0});
     fairness_phase(LookupEscape, 0);
 
+    // Heads bound before a commit keep reading their bank, recovery moves over
+    set_banks('{state: BankCurrent, epoch: 4'd3, region: 1'b0},
+              '{state: BankLoaded, epoch: 4'd4, region: 1'b0});
+    set_phase(100, 10, 0, 10, 0, 0);
+    epoch_random_pct = 0;
+    run_cycles(200);
+    set_banks('{state: BankDraining, epoch: 4'd3, region: 1'b0},
+              '{state: BankCurrent, epoch: 4'd4, region: 1'b0});
+    run_cycles(200);
+
+    // Every link dead: escape and recovery lose their path
+    set_phase(100, 0, 0, 0, 0, 0);
+    link_live = '0;
+    run_cycles(200);
+    link_live = '1;
+
     // One bank held busy: the other bank and the direct answers carry on
-    bank[0] = '{state: BankCurrent, epoch: 4'd5, region: 1'b1};
-    bank[1] = '{state: BankDraining, epoch: 4'd6, region: 1'b0};
-    clear_waits();
+    set_banks('{state: BankCurrent, epoch: 4'd5, region: 1'b1},
+              '{state: BankDraining, epoch: 4'd6, region: 1'b0});
     set_phase(100, 0, 0, 10, 0, 0);
     busy_forced = 2'b01;
     run_cycles(80);
