@@ -1,12 +1,11 @@
 // Table bank state, resident counts and the configuration path to the tables
 //
-// The register block hands over one operation at a time. Bank commands and
-// bitmap accesses finish in a cycle or two. A table write reads the two-entry
-// word, replaces one half and writes it back, because the macro has no write
-// mask. Every RAM control is driven from a register, so the lookup pipeline can
-// use it to hold the bank off in the same cycle. The resident count changes of
-// the fourteen ports are summed in one registered stage and added in the next,
-// so a retire looks at the count, the sum stage and this cycle's increments.
+// The register block hands over one operation at a time, and a single-entry
+// table write is a read-modify-write of its word because the macro has no write
+// mask. RAM controls come from registers, so the lookup pipeline can hold the
+// bank off in the same cycle. Resident count changes are summed in one
+// registered stage and added in the next, so a retire checks the count, that
+// stage and the increments of its own cycle.
 module kz_reconfig_ctrl
   import kz_pkg::*;
 #(
