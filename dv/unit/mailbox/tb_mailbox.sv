@@ -369,7 +369,7 @@ module tb_mailbox;
     rst_n = 1'b1;
   endtask
 
-  // Directed helpers, entered just after a clock edge
+  // Directed steps, entered just after a clock edge
   task automatic wait_taken(input int unsigned count, input int unsigned limit);
     int unsigned start;
     start = taken_log.size();
