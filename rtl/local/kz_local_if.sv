@@ -13,6 +13,16 @@ module kz_local_if
   input  logic             rst_ni,
   input  kz_node_cfg_t     node_cfg_i,
   input  epoch_t           current_epoch_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // Throttling and the mailbox merge are tied off for now
+  input  logic             epoch_change_i,
+  input  flit_t            mbox_flit_i,
+  // verilator lint_on UNUSEDSIGNAL
+  output logic             mbox_ready_o,
+  output flit_t            mbox_rx_flit_o,
+  // verilator lint_off UNUSEDSIGNAL
+  input  logic             mbox_rx_credit_i,
+  // verilator lint_on UNUSEDSIGNAL
   input  axis_in_req_t     ingress_req_i,
   output axis_rsp_t        ingress_rsp_o,
   output axis_out_req_t    egress_req_o,
@@ -67,6 +77,9 @@ module kz_local_if
     .rsp_i        (egress_rsp_i),
     .poison_drop_o(poison_drop)
   );
+
+  assign mbox_ready_o   = 1'b0;
+  assign mbox_rx_flit_o = '0;
 
   always_comb begin
     events_o             = '0;

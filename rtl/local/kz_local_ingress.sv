@@ -120,6 +120,7 @@ module kz_local_ingress
     filled.neighbour   = 1'b0;
     filled.reinject    = beat_reinject_q;
     filled.eject_cause = EjectNone;
+    filled.nbr_port    = '0;
     filled.reserved    = '0;
   end
 

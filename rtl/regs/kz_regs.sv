@@ -27,7 +27,17 @@ module kz_regs
   input  net_mask_t                       link_up_i,
   input  net_mask_t                       link_live_i,
   input  kz_port_events_t  [NumPorts-1:0] port_events_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // Drain, mailbox, reinjection and output port events are tied off for now
   input  kz_local_events_t                local_events_i,
+  input  kz_out_events_t   [NumPorts-1:0] out_events_i,
+  input  kz_mbox_events_t                 mbox_events_i,
+  input  kz_drain_status_t [NumBanks-1:0] drain_i,
+  // verilator lint_on UNUSEDSIGNAL
+  output kz_mbox_cmd_t                    mbox_cmd_o,
+  // verilator lint_off UNUSEDSIGNAL
+  input  kz_mbox_status_t                 mbox_status_i,
+  // verilator lint_on UNUSEDSIGNAL
   output logic                            irq_o
 );
 
@@ -430,6 +440,7 @@ module kz_regs
 
   // The event FIFO and the interrupt are not built yet
   assign irq_o = 1'b0;
+  assign mbox_cmd_o = '0;
 
   // Assertions
   // verilog_format: off

@@ -61,6 +61,11 @@ module tb_local_if;
   node_t                  dead_addr;
   logic                   dead;
   kz_local_events_t       events;
+  logic                   epoch_change;
+  kz_flit_t               mbox_flit;
+  logic                   mbox_ready;
+  kz_flit_t               mbox_rx_flit;
+  logic                   mbox_rx_credit;
 
   logic                   dead_map[NumNodes];
   int                     errors;
@@ -75,6 +80,11 @@ module tb_local_if;
     .rst_ni         (rst_n),
     .node_cfg_i     (node_cfg),
     .current_epoch_i(epoch),
+    .epoch_change_i (epoch_change),
+    .mbox_flit_i    (mbox_flit),
+    .mbox_ready_o   (mbox_ready),
+    .mbox_rx_flit_o (mbox_rx_flit),
+    .mbox_rx_credit_i(mbox_rx_credit),
     .ingress_req_i  (ingress_req),
     .ingress_rsp_o  (ingress_rsp),
     .egress_req_o   (egress_req),
@@ -862,6 +872,9 @@ module tb_local_if;
     node_cfg.self = 12'h321;
     set_radix(5, 7, 3);
     epoch = 4'h3;
+    epoch_change = 1'b0;
+    mbox_flit = '0;
+    mbox_rx_credit = 1'b0;
     port_drain_percent = 60;
     gap_percent = 30;
     egress_send_percent = 70;

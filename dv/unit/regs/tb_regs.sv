@@ -44,6 +44,11 @@ module tb_regs;
   net_mask_t                          link_live;
   kz_port_events_t  [NumPorts-1:0]    port_events;
   kz_local_events_t                   local_events;
+  kz_out_events_t   [NumPorts-1:0]    out_events;
+  kz_mbox_events_t                    mbox_events;
+  kz_drain_status_t [NumBanks-1:0]    drain;
+  kz_mbox_cmd_t                       mbox_cmd;
+  kz_mbox_status_t                    mbox_status;
   logic                               irq;
 
   int                                 errors;
@@ -64,6 +69,11 @@ module tb_regs;
     .link_live_i   (link_live),
     .port_events_i (port_events),
     .local_events_i(local_events),
+    .out_events_i  (out_events),
+    .mbox_events_i (mbox_events),
+    .drain_i       (drain),
+    .mbox_cmd_o    (mbox_cmd),
+    .mbox_status_i (mbox_status),
     .irq_o         (irq)
   );
 
@@ -549,6 +559,10 @@ module tb_regs;
     event_percent = 10;
     link_up = '0;
     link_live = '0;
+    out_events = '0;
+    mbox_events = '0;
+    drain = '0;
+    mbox_status = '0;
     foreach (bank_model[b]) bank_model[b] = '0;
     foreach (bitmap_model[w]) bitmap_model[w] = '0;
     for (int b = 0; b < NumBanks; b++)
