@@ -9,6 +9,7 @@ ${KZ_ROOT}/rtl/input/kz_input_port.sv
 ${KZ_ROOT}/rtl/route/kz_route_table.sv
 ${KZ_ROOT}/rtl/route/kz_route_lookup.sv
 ${KZ_ROOT}/rtl/reconfig/kz_reconfig_ctrl.sv
+${KZ_ROOT}/rtl/reconfig/kz_mailbox.sv
 ${KZ_ROOT}/rtl/alloc/kz_deadlock_detector.sv
 ${KZ_ROOT}/rtl/alloc/kz_vc_alloc.sv
 ${KZ_ROOT}/rtl/alloc/kz_sw_alloc.sv

@@ -46,7 +46,22 @@ module kz_router
   logic region;
   epoch_t current_epoch;
   kz_port_events_t [NumPorts-1:0] port_events;
+  kz_out_events_t [NumPorts-1:0] out_events;
   kz_local_events_t local_events;
+  kz_mbox_events_t mbox_events;
+  kz_drain_status_t [NumBanks-1:0] drain_status;
+  logic epoch_change;
+
+  // Resident count changes, input ports first, then output ports
+  kz_resident_delta_t [2*NumPorts-1:0] resident_delta;
+
+  // Mailbox
+  kz_mbox_cmd_t mbox_cmd;
+  kz_mbox_status_t mbox_status;
+  flit_t mbox_tx_flit;
+  logic mbox_tx_ready;
+  flit_t mbox_rx_flit;
+  logic mbox_rx_credit;
 
   // Link state per port, port 0 live while enabled
   logic [NumPorts-1:0] rx_live;
@@ -82,6 +97,8 @@ module kz_router
   kz_vc_front_t [NumPorts-1:0][NumLanes-1:0] front;
   logic [NumPorts-1:0][NumLanes-1:0] grant;
   logic [NumPorts-1:0][NumLanes-1:0] recover;
+  logic [NumPorts-1:0][NumLanes-1:0] reroute;
+  logic [NumPorts-1:0][NumLanes-1:0] timeout;
   kz_xbar_sel_t [NumPorts-1:0] xbar_sel;
   flit_t [NumPorts-1:0] xbar_in;
   flit_t [NumPorts-1:0] xbar_out;
@@ -105,7 +122,12 @@ module kz_router
     .link_up_i     (net_link_up_i),
     .link_live_i   (tx_live[NumPorts-1:1]),
     .port_events_i (port_events),
+    .out_events_i  (out_events),
     .local_events_i(local_events),
+    .mbox_events_i (mbox_events),
+    .drain_i       (drain_status),
+    .mbox_cmd_o    (mbox_cmd),
+    .mbox_status_i (mbox_status),
     .irq_o         (irq_o)
   );
 
@@ -115,8 +137,12 @@ module kz_router
   ) u_reconfig (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
+    .enable_i       (node_cfg.enable),
     .cfg_req_i      (cfg_req),
     .cfg_rsp_o      (cfg_rsp),
+    .count_i        (resident_delta),
+    .drain_o        (drain_status),
+    .change_o       (epoch_change),
     .bank_o         (bank),
     .region_o       (region),
     .current_epoch_o(current_epoch),
@@ -223,13 +249,18 @@ module kz_router
       .tx_live_i   (tx_live[p]),
       .node_cfg_i  (node_cfg),
       .region_i    (region),
+      .bank_i      (bank),
+      .link_live_i (tx_live[NumPorts-1:1]),
       .lookup_req_o(lookup_req[p]),
       .lookup_gnt_i(lookup_gnt[p]),
       .lookup_rsp_i(lookup_rsp[p]),
       .front_o     (front[p]),
       .grant_i     (grant[p]),
       .recover_i   (recover[p]),
+      .reroute_i   (reroute[p]),
+      .timeout_i   (timeout[p]),
       .xbar_flit_o (xbar_in[p]),
+      .count_o     (resident_delta[p]),
       .events_o    (port_events[p])
     );
   end
@@ -240,10 +271,13 @@ module kz_router
   ) u_alloc (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .threshold_i  (node_cfg.threshold),
-    .front_i      (front),
-    .grant_o      (grant),
-    .recover_o    (recover),
+    .threshold_i   (node_cfg.threshold),
+    .epoch_change_i(epoch_change),
+    .front_i       (front),
+    .grant_o       (grant),
+    .recover_o     (recover),
+    .reroute_o     (reroute),
+    .timeout_o     (timeout),
     .out_live_i   (tx_live),
     .credit_i     (credit_state),
     .credit_take_o(credit_take),
@@ -271,12 +305,15 @@ module kz_router
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .flit_i        (xbar_out[p]),
+      .sel_i         (xbar_sel[p]),
       .flit_o        (out_flit[p]),
       .credit_i      (out_credit[p]),
       .rx_live_i     (rx_live[p]),
       .tx_live_i     (tx_live[p]),
       .credit_take_i (credit_take[p]),
-      .credit_state_o(credit_state[p])
+      .credit_state_o(credit_state[p]),
+      .count_o       (resident_delta[NumPorts+p]),
+      .events_o      (out_events[p])
     );
   end
 
@@ -293,6 +330,7 @@ module kz_router
     .rst_ni         (rst_ni),
     .node_cfg_i     (node_cfg),
     .current_epoch_i(current_epoch),
+    .epoch_change_i (epoch_change),
     .ingress_req_i  (ingress_req_i),
     .ingress_rsp_o  (ingress_rsp_o),
     .egress_req_o   (egress_req_o),
@@ -301,9 +339,80 @@ module kz_router
     .inject_credit_i(in_credit[PortLocal]),
     .eject_flit_i   (out_flit[PortLocal]),
     .eject_credit_o (out_credit[PortLocal]),
+    .mbox_flit_i    (mbox_tx_flit),
+    .mbox_ready_o   (mbox_tx_ready),
+    .mbox_rx_flit_o (mbox_rx_flit),
+    .mbox_rx_credit_i(mbox_rx_credit),
     .dead_addr_o    (dead_addr[NumBanks]),
     .dead_i         (dead[NumBanks]),
     .events_o       (local_events)
   );
+
+  // Control message mailbox
+  kz_mailbox #(
+    .Cfg     (Cfg),
+    .flit_t  (flit_t),
+    .credit_t(credit_t)
+  ) u_mailbox (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .node_cfg_i     (node_cfg),
+    .current_epoch_i(current_epoch),
+    .link_live_i    (tx_live[NumPorts-1:1]),
+    .cmd_i          (mbox_cmd),
+    .status_o       (mbox_status),
+    .tx_flit_o      (mbox_tx_flit),
+    .tx_ready_i     (mbox_tx_ready),
+    .rx_flit_i      (mbox_rx_flit),
+    .rx_credit_o    (mbox_rx_credit),
+    .events_o       (mbox_events)
+  );
+
+`ifndef SYNTHESIS
+  // One source per open output lane: between a head and its tail, every flit
+  // switched to an output lane comes from the input port that sent the head.
+  logic [NumPorts-1:0][NumLanes-1:0] lane_open_q;
+  port_index_t [NumPorts-1:0][NumLanes-1:0] lane_source_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_open_q   <= '0;
+      lane_source_q <= '0;
+    end else begin
+      for (int unsigned o = 0; o < NumPorts; o++) begin
+        if (xbar_sel[o].valid) begin
+          if (xbar_out[o].head) begin
+            lane_source_q[o][xbar_sel[o].lane] <= xbar_sel[o].in_port;
+          end
+          lane_open_q[o][xbar_sel[o].lane] <= !xbar_out[o].tail;
+        end
+      end
+    end
+  end
+
+  for (genvar o = 0; o < NumPorts; o++) begin : g_top_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      xbar_sel[o].valid && xbar_out[o].head |-> !lane_open_q[o][xbar_sel[o].lane])
+    else $error("head switched to output %0d while its lane holds an open packet", o);
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      xbar_sel[o].valid && !xbar_out[o].head |->
+        lane_open_q[o][xbar_sel[o].lane] &&
+        lane_source_q[o][xbar_sel[o].lane] == xbar_sel[o].in_port)
+    else $error("body flit on output %0d from an input that does not own the lane", o);
+  end
+
+  // Nothing goes out on a link that is not sending
+  for (genvar p = 1; p < NumPorts; p++) begin : g_link_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      net_flit_o[p-1].valid |-> tx_live[p])
+    else $error("flit sent on port %0d while its link is down", p);
+  end
+
+  // No credit or ready while the router is not enabled
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !node_cfg.enable && !local_live_q |-> !ingress_rsp_o.tready && net_credit_o == '0)
+  else $error("transfer accepted while the router is disabled");
+`endif
 
 endmodule
