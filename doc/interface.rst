@@ -44,6 +44,12 @@ sizes.
    * - ``LinkSettleCycles``
      - 16
      - further cycles before the port sends flits or credits
+   * - ``MailboxDepth``
+     - 4
+     - mailbox receive FIFO, in control flits
+   * - ``EventDepth``
+     - 16
+     - event FIFO entries
    * - ``DetourTable``
      - 1
      - 0 removes the detour table (12-bit entries, region flag ignored)
@@ -185,7 +191,11 @@ phase, the epoch and the ejection cause, and never touches payload or body flits
    * - 41:40
      - ``eject_cause``
      - why the packet was ejected (0 none, 1 lost escape path, 2 escape timeout)
-   * - 47:42
+   * - 44:42
+     - ``nbr_port``
+     - output port (1 to 6) of a neighbour control message at the router that
+       sent it, 0 otherwise
+   * - 47:45
      - reserved
      - written as 0 at injection and carried unchanged
 
@@ -369,6 +379,121 @@ A user that reinjects ejected packets must keep storage for them that does not
 depend on ingress. The worst-case amount is part of the reinjection work that is
 not built in this release.
 
+Control messages and the mailbox
+--------------------------------
+
+Firmware sends and receives one-flit control messages through the mailbox. A
+message travels on the control lane and is routed as described under Routing.
+Control-lane flits that leave the router on port 0 go into the mailbox, never to
+egress.
+
+Firmware writes the payload into ``MBOX_TX_DATA0`` to ``MBOX_TX_DATA2`` and
+then writes ``MBOX_TX_CMD``, which loads the message into the mailbox's one-flit
+transmit register. The message enters the control lane of port 0's input, and
+the register is free again once port 0 has taken it. The flit is a head and a
+tail on the control lane, not poisoned, with this data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Value
+   * - 11:0
+     - ``dest``
+     - ``MBOX_TX_CMD`` destination
+   * - 23:12
+     - ``src``
+     - this node
+   * - 31:24, 32
+     - ``hops``, ``phase``
+     - 0
+   * - 36:33
+     - ``epoch``
+     - the current epoch in the cycle port 0 takes the flit (0 without a
+       current bank)
+   * - 37
+     - ``control``
+     - 1
+   * - 38
+     - ``neighbour``
+     - ``MBOX_TX_CMD`` neighbour bit
+   * - 39, 41:40
+     - ``reinject``, ``eject_cause``
+     - 0
+   * - 44:42
+     - ``nbr_port``
+     - ``MBOX_TX_CMD`` port for a neighbour message, 0 otherwise
+   * - 47:45
+     - reserved
+     - 0
+   * - 79:48
+     - payload
+     - ``MBOX_TX_DATA0``
+   * - 111:80
+     - payload
+     - ``MBOX_TX_DATA1``
+   * - 127:112
+     - payload
+     - ``MBOX_TX_DATA2`` bits 15:0
+
+``MBOX_STATUS`` bit 0 (TX busy) is set while the transmit register holds a
+message. It is also set for the one cycle in which a pending fault report
+claims the free register, one cycle before the report loads. A send decided on
+the status of the cycle before still finds the register free and is loaded,
+and the report waits, so a firmware message is never lost to a report.
+Clearing ``CTRL.enable`` empties the transmit register, and a message that port
+0 had not taken is lost.
+
+Fault reports
+~~~~~~~~~~~~~
+
+With ``FAULT_REPORT`` enabled and the router enabled, a network port that stops
+sending queues a link-down report, and a port that starts sending queues a
+link-up report. Sending is the "port sending" bit of ``LINK_STATUS``. A port
+has one pending report of each kind. Reports go out from the transmit register
+when firmware has nothing to send, ports in round-robin order. When both kinds
+are pending for a port, the kind that matches the present link state goes
+last, so the last report of a port gives its present state. Link edges while
+reports are off are not reported later, so links already sending when reports
+are turned on send nothing. Clearing ``FAULT_REPORT`` enable or
+``CTRL.enable`` drops the pending reports.
+
+A report is a control message to the ``FAULT_REPORT`` destination with the
+neighbour bit clear and this payload. All other payload bits are 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Payload bits
+     - Flit bits
+     - Field
+   * - 3:0
+     - 51:48
+     - kind, 1 link down, 2 link up
+   * - 6:4
+     - 54:52
+     - port, 1 to 6
+   * - 18:7
+     - 66:55
+     - reporting node
+
+Receiving
+~~~~~~~~~
+
+Control flits that leave on port 0 are pushed into a receive FIFO of
+``MailboxDepth`` flits, which keeps all 128 data bits of each (the header
+included). ``MBOX_RX_DATA0`` to ``MBOX_RX_DATA3`` show the oldest flit and read
+0 when the FIFO is empty, and ``MBOX_RX_POP`` removes it. The FIFO keeps its
+flits while the router is disabled. A poisoned control flit is dropped before
+the FIFO.
+
+The free slots of the FIFO are the credits of port 0's output control lane.
+They are zero while the router is disabled, are loaded with the free slots when
+enable rises, and are then returned one per cycle, one for each pop and one for
+each dropped poisoned flit. A full FIFO therefore holds control flits back in
+the input control lanes.
+
 Registers
 ---------
 
@@ -513,30 +638,66 @@ Tables and epochs
 -----------------
 
 Each bank has a state, a 4-bit epoch and a region flag. Firmware writes tables
-only into a free bank, then arms it with an epoch, and commits.
+only into a free bank, arms it with an epoch, commits it, and retires the old
+bank once the packets of its epoch have left the network. The procedure of an
+epoch change and the drain check that firmware runs before a retire are given
+in "Kolwezi-RTR table epochs".
 
 .. list-table::
    :header-rows: 1
 
    * - Command
-     - Allowed when
+     - Accepted when
      - Effect
    * - Arm (bank, epoch, region)
-     - the bank is free and the other bank is free or has another epoch
-     - the bank becomes loaded with that epoch and region flag; escape packets
-       stamped with the epoch may use it from the next cycle
+     - ``CTRL.enable`` is set, the bank is free, and the other bank is free or
+       has another epoch
+     - the bank becomes loaded with that epoch and region flag
    * - Commit (bank)
-     - a bank is loaded
+     - ``CTRL.enable`` is set and a bank is loaded
      - the loaded bank becomes current and the current bank, if any, becomes
-       draining; with both banks loaded, the bank field names the one
-   * - Retire
-     - not in this release
-     - refused with PSLVERR
+       draining. With both banks loaded, the bank field names the one.
+   * - Retire (bank)
+     - the bank is draining and passes the count test below, whether or not
+       the router is enabled
+     - the bank becomes free
+   * - command code 0
+     - never
+     -
 
-A refused command changes nothing. A commit is a register update, so no port
-stalls for it. Packets injected after a commit carry the new epoch, and adaptive
-packets may carry any epoch. An escape packet is routed only by the live bank of
-its own epoch.
+A refused command answers PSLVERR and changes nothing. A bank command is taken
+by the bank logic in the first cycle of its access phase (cycle *t*) and
+completes in cycle *t*\ +1 with one wait state. The new bank states hold from
+cycle *t*\ +1, so heads bound and lookups made from that cycle see them. A
+commit is a register update, so no port stalls for it. Packets injected after
+a commit carry the new epoch, and adaptive packets may carry any epoch.
+
+An escape or control head is bound at this router in the cycle after it is
+written into an input lane, to the live bank whose epoch equals its header
+epoch, and every lookup for it reads that bank, whatever is armed or committed
+later. A head that matches no live bank stays unbound and is ejected with the
+lost escape path cause without a table read, even when a bank of its epoch is
+armed before its lookup. A recovered head is bound to the current bank in the
+cycle its lookup is granted, and takes that bank's epoch. Packets bound to a
+bank are counted in its resident count until they leave the router, and a head
+sent on a network port stays counted at the output port until its credit
+returns. The counting rules are in "Kolwezi-RTR table epochs".
+
+``DRAIN0`` and ``DRAIN1`` show the resident count and the event counter of
+bank 0 and bank 1, read together in one access. A change of the count in cycle
+*t* shows in the register from cycle *t*\ +2. The event counter adds one in
+every cycle in which the bank's count changes, whatever the number of changes
+in that cycle, and wraps at 2\ :sup:`24`. A reset clears both fields of both
+banks and frees both banks.
+
+A retire taken in cycle *t* is accepted only when the bank is draining, its
+count is zero, no change of its count happened in cycle *t*\ -1, and no
+increment of it happens in cycle *t*. The bank is free from cycle *t*\ +1.
+When a retire meets a head of its bank, the outcome follows from the cycle in
+which the head was written. A head written in cycle *t*\ -1 is bound in cycle
+*t*, so the retire is refused. A head written in cycle *t* binds to no bank, so
+the retire is accepted and the head is ejected with the lost escape path
+cause.
 
 Enable and reset
 ----------------

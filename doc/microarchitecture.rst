@@ -49,7 +49,10 @@ Units
      - one-port RAM, behavioural model or the ASAP7 macro
    * - ``kz_reconfig_ctrl``
      - ``rtl/reconfig/kz_reconfig_ctrl.sv``
-     - bank states and epochs, table and bitmap access for the registers
+     - bank states and epochs, resident counts, table and bitmap access for the registers
+   * - ``kz_mailbox``
+     - ``rtl/reconfig/kz_mailbox.sv``
+     - control-message transmit register, fault reports, receive FIFO
    * - ``kz_allocator``
      - ``rtl/alloc/kz_allocator.sv``
      - wrapper of the three allocation units below
@@ -349,19 +352,18 @@ Route lookup
 
 ``kz_route_lookup`` serves the seven ports with one pipeline per bank. In cycle
 1 each request chooses its bank. Detour and recovery requests read the current
-bank, and escape requests read the live bank (state not free) whose epoch equals
-the request's. Should both live banks carry that epoch, the current one is read,
-although the arm rule of the reconfiguration controller keeps this from
-happening. One ``kz_rr_arbiter`` per bank grants one port, and its winner's
-address (destination bits 11:1) goes to the RAM in the same cycle. A bank whose
-port the reconfiguration controller uses in that cycle (``bank_busy_i``) grants
-nothing, and its requesters retry.
+bank. Escape and control requests read the bank they are bound to, with no
+epoch compare, because a bank stays live while a head is counted in it. One
+``kz_rr_arbiter`` per bank grants one port, and its winner's address
+(destination bits 11:1) goes to the RAM in the same cycle. A bank whose port the
+reconfiguration controller uses in that cycle (``bank_busy_i``) grants nothing,
+and its requesters retry.
 
 A request with no bank to read is granted at once without a RAM read and
-answered in cycle 2 with a fixed route. An escape request whose epoch matches no
-live bank, and a recovery with no current bank, are ejected as a lost escape
-path. A detour request with no current bank gets an empty route and waits for
-the deadlock detector.
+answered in cycle 2 with a fixed route. An unbound escape or control request
+and a recovery with no current bank get {``eject``, lost escape path, port 0,
+``to_local``} on the request's lane (the escape lane for a recovery), unbound.
+A detour request with no current bank gets an empty route.
 
 In cycle 2 the read word's half is selected by destination bit 0, the dead-node
 bit of the destination is read from the bitmap, and the route is formed from
@@ -375,21 +377,23 @@ the live links (``tx_live`` of the network ports).
      - Route
    * - Detour
      - The ports are the detour mask masked by the live links, on the adaptive
-       lane, without a stamp. An empty set stays empty. A dead destination sets
-       ``discard``.
+       lane, unbound and without a stamp. An empty set stays empty. A dead
+       destination sets ``discard``.
    * - Escape
      - The legal set is the down mask in phase 1 and both masks in phase 0,
        masked by the live links. The ports are the legal set, ``down`` is its
-       part in the down mask, the lane is the request's, and the route is
-       stamped with the bank and its epoch. A dead destination sets
-       ``discard``, and an empty legal set gives ``eject`` and ``to_local`` on
-       port 0.
+       part in the down mask and the lane is the request's. A dead destination
+       sets ``discard``, and an empty legal set gives ``eject`` with the lost
+       escape path cause and ``to_local`` on port 0.
    * - Recover
      - As escape in phase 0 on the current bank, on the escape lane.
 
-The bank and epoch stored with the route are those of the bank at grant time.
-A commit that lands before the head leaves therefore changes neither its stamp
-nor the meaning of its phase.
+Every escape and recovery answer read from a RAM is stamped and bound with that
+bank and its epoch, a discard or an ejection included, because the input port
+counts the head in that bank either way. The bank and epoch stored with the
+route are those of the bank at grant time, so a commit that lands before the
+head leaves changes neither its stamp nor the meaning of its phase. Every
+ejection carries the lost escape path cause.
 
 Table banks and RAM
 -------------------
@@ -422,19 +426,40 @@ controller.
 Reconfiguration controller
 --------------------------
 
-``kz_reconfig_ctrl`` holds the state, epoch and region flag of both banks and
-performs one operation at a time for the registers. Arm requires the named bank
-to be free and the other bank to be free or to carry another epoch. Commit
-requires a loaded bank, makes it current (the bank field names it when both are
-loaded) and turns the old current bank into draining. Retire and the none
-command are refused, since retire is not built yet. A draining bank therefore
-stays draining, and a second epoch change needs retire.
+``kz_reconfig_ctrl`` holds the state, epoch and region flag of both banks,
+keeps the resident counts, and performs one operation at a time for the
+registers. Arm requires ``enable_i``, a free named bank and another bank that
+is free or carries another epoch. Commit requires ``enable_i`` and a loaded
+bank, makes it current (the bank field names it when both are loaded) and turns
+the old current bank into draining. Retire requires a draining bank and a
+count test, and does not look at ``enable_i``. The none command is refused.
 
 The bank states, the region flag of the current bank and its epoch
 (``current_epoch_o``, 0 without a current bank) are registers. All of them
-change at the end of the cycle of the bank command, so lookups and ingress see
-a commit from the next cycle. The RAM controls are driven from registers,
-because the lookup arbiter uses them to hold off the bank in the same cycle.
+change at the end of the cycle of the bank command, so lookups, binding and
+ingress see a command from the next cycle. ``change_o`` (a bank is loaded or
+draining) is registered from the same next state, so it changes together with
+the bank states. The RAM controls are driven from registers, because the lookup
+arbiter uses them to hold off the bank in the same cycle.
+
+Resident counts
+~~~~~~~~~~~~~~~
+
+``count_i`` brings a ``kz_resident_delta_t`` from each input port (index 0 to
+6) and each output port (7 to 13). The increments and decrements of each bank
+are summed in one registered stage and added to the 8-bit count in the next, so
+a change presented in cycle *t* is in ``drain_o`` from cycle *t*\ +2. The stage
+also registers whether the bank had any change, and the 24-bit event counter
+adds that bit. The event counter therefore counts cycles with a change rather
+than changes, and wraps.
+
+A retire of bank *b* in cycle *t* is accepted when the bank is draining, its
+registered count is zero (covering changes up to cycle *t*\ -2), the sum stage
+holds no change of it (cycle *t*\ -1), and no input or output port presents an
+increment for it in cycle *t*. The bank is free at the end of cycle *t*, and
+done and the error bit answer in cycle *t*\ +1. Heads written into an input
+lane in cycle *t* are bound from the bank state of cycle *t*\ +1, so they bind
+to no bank. Reset clears the counts and event counters and frees both banks.
 
 .. list-table::
    :header-rows: 1
@@ -473,6 +498,33 @@ Cycles are counted from the request pulse in cycle 0. During a table write the
 word is read in cycle 1, merged with the new entry in cycle 2 and written back
 in cycle 3. A table read of a live bank takes its RAM from the lookup pipeline
 for one cycle.
+
+Mailbox
+-------
+
+``kz_mailbox`` sits between the registers and the control lanes of port 0. Its
+transmit side is one holding register of type ``message_t``, loaded from
+``cmd_i`` on a send or from a pending fault report, and shown on ``tx_flit_o``
+as a finished control flit until ``kz_local_if`` takes it with ``tx_ready_i``.
+The header is formed as the flit leaves, so the epoch is the one current in the
+cycle it is taken.
+
+Fault reports are kept as one pending bit per network port and kind, set on
+the edges of ``link_live_i`` against its registered copy and cleared while the
+router or the reports are disabled. A round-robin arbiter picks the port. A
+report first claims the free register for one cycle (``claim_q``, shown as TX
+busy) and loads in the next unless a firmware send loads in that cycle, in
+which case it claims again later. The send check uses only the register's own
+valid bit, so a send written against the status of the cycle before is never
+refused by the mailbox.
+
+The receive side is a ``kz_fifo`` of ``MailboxDepth`` data words. Control flits
+on ``rx_flit_i`` are pushed unless poisoned. A pending-credit counter gives
+``rx_credit_o`` as the egress lanes do. It is zero while disabled, loaded with
+the free slots in the cycle enable rises (less a flit pushed in that
+cycle), and then adds pops and dropped poisoned flits and sends one pulse per
+cycle. The events ``arrival``, ``sent`` and ``report`` are registered, one cycle
+after the push or the take.
 
 Allocation
 ----------
@@ -704,13 +756,20 @@ all simulations.
      - no ports for an absent dimension or for this node
    * - ``kz_route_lookup``
      - reads only a live bank not held by the controller, one grant per bank
-       and port, escape reads the bank of its epoch, response exactly when
-       granted, lane and stamp epoch echoed
+       and port, escape reads its bound bank, response exactly when granted,
+       lane and stamp epoch echoed, an ejection always has a cause, stamp equal
+       to bound
    * - ``kz_route_table``
      - controller and lookup not using one bank in the same cycle
    * - ``kz_reconfig_ctrl``
      - one operation at a time, done answers a request, one RAM at a time, at
-       most one current bank, writes only into a free bank
+       most one current bank, writes only into a free bank, no count underflow
+       or overflow, a retire frees only an empty bank, no increment into a free
+       bank, a free bank's count is zero
+   * - ``kz_mailbox``
+     - transmit flit held and stable until taken, a report loads only into the
+       empty register it claimed, receive credits plus FIFO fill within the
+       depth, received flits one flit long
    * - ``kz_allocator``
      - one grant per input port, no recovery with a grant, one take per
        output with a credit on a live port, crossbar setting follows the take,
