@@ -25,8 +25,11 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_DEFINES := KZ_ASAP7_MACROS
 SYNTH_EFFORT ?= medium
 SYNTH_GOAL ?= balanced
+SYNTH_SEED ?= 0
 SYNTH_THREADS ?= $(JOBS)
-SYNTH_DIR = $(BUILD_DIR)/synth
+
+# Another seed keeps its results apart, so that runs can be compared
+SYNTH_DIR = $(BUILD_DIR)/synth$(if $(filter-out 0,$(SYNTH_SEED)),/seed$(SYNTH_SEED))
 
 SYNTH_UNITS := kz_input_port kz_route_lookup kz_route_table kz_reconfig_ctrl kz_allocator \
   kz_crossbar kz_output_port kz_local_if kz_regs
@@ -36,11 +39,13 @@ SYNTH_PARAMS_kz_input_port := PortIndex=1
 SYNTH_PARAMS_kz_output_port := PortIndex=1
 SYNTH_RESET_kz_crossbar :=
 
-# Path classes of the router: the logic in the fan-in of these registers and macros
-SYNTH_CLASSES_kz_router := R6=u_alloc.* R7=u_lookup.*,u_table.*.u_macro
-
-# Endpoints timed one by one, so that the output registers behind the crossbar show
-SYNTH_EVERY_kz_router := *.u_out.*
+# Path classes of the router, each the worst path of its queries. A unit is the first
+# instance called u_* in the path of a register or macro. [ends UNIT..] are its
+# registers and macros, and [fanin UNIT..] the logic in their fan-in.
+SYNTH_CLASSES_kz_router := R6 R7 XBAR
+SYNTH_PATHS_R6 := {-through [fanin u_alloc]}
+SYNTH_PATHS_R7 := {-through [fanin u_lookup macros]} {-from [ends u_lookup u_table] -to [ends u_in]}
+SYNTH_PATHS_XBAR := {-from [ends u_in u_alloc] -to [ends u_out] -avoid [fanin u_alloc]}
 
 synth_reset = $(if $(filter undefined,$(origin SYNTH_RESET_$(1))),rst_ni,$(SYNTH_RESET_$(1)))
 
@@ -50,17 +55,17 @@ synth_run = $(GATESYN) $(KZ_ROOT)/tools/synth/kz_synth.tcl \
   $(addprefix -define ,$(SYNTH_DEFINES)) \
   $(addprefix -param ,$(SYNTH_PARAMS_$(1))) \
   $(addprefix -reset ,$(call synth_reset,$(1))) \
-  $(foreach class,$(SYNTH_CLASSES_$(1)),-class '$(class)') \
-  $(foreach pattern,$(SYNTH_EVERY_$(1)),-every '$(pattern)') \
+  $(foreach class,$(SYNTH_CLASSES_$(1)),-class '$(class) $(SYNTH_PATHS_$(class))') \
   $(addprefix -lib ,$(SYNTH_LIBS)) \
   $(addprefix -lef ,$(SYNTH_LEFS)) \
   -rc $(ASAP7_DIR)/setRC.tcl \
   $(foreach pattern,$(SYNTH_DONT_USE),-dont_use '$(pattern)') \
-  -effort $(SYNTH_EFFORT) -goal $(SYNTH_GOAL) -threads $(SYNTH_THREADS) \
+  -effort $(SYNTH_EFFORT) -goal $(SYNTH_GOAL) -seed $(SYNTH_SEED) -threads $(SYNTH_THREADS) \
   > $(3)/synth.log 2>&1
 
-# $(call synth_report,TOP,OUTDIR,REPORT,OPTIONS)
-synth_report = python3 $(KZ_ROOT)/tools/synth/kz_synth_report.py $(2) --top $(1) -o $(3) $(4)
+# $(call synth_report,TOP,OUTDIR,REPORT)
+synth_report = python3 $(KZ_ROOT)/tools/synth/kz_synth_report.py $(2) --top $(1) --seed $(SYNTH_SEED) \
+  $(addprefix --class ,$(SYNTH_CLASSES_$(1))) -o $(3)
 
 synth_check_kit = test -n "$(FLOW_HOME)" -a -d "$(ASAP7_LIB_DIR)" \
   || (echo "synthesis: FLOW_HOME does not point at the OpenROAD flow with ASAP7"; exit 1)
@@ -77,7 +82,7 @@ synth:
 	@echo "synthesis: kz_router, log in $(SYNTH_DIR)/router/synth.log"
 	@$(call synth_run,kz_router,$(KZ_ROOT)/syn/kz_router.sdc,$(SYNTH_DIR)/router) \
 	  || (tail -n 40 $(SYNTH_DIR)/router/synth.log; exit 1)
-	@$(call synth_report,kz_router,$(SYNTH_DIR)/router,$(SYNTH_DIR)/report.txt,--require-checks)
+	@$(call synth_report,kz_router,$(SYNTH_DIR)/router,$(SYNTH_DIR)/report.txt)
 
 synth-units: $(addprefix synth-unit-,$(SYNTH_UNITS))
 
