@@ -11,9 +11,8 @@ set out $opt(-out)
 
 # Sources of the file list, with ${NAME} from the environment
 set channel [open $opt(-f)]
-set text [read $channel]
+regsub -all -line {//.*$} [read $channel] {} text
 close $channel
-regsub -all -line {//.*$} $text {} text
 regsub -all {\$\{?(\w+)\}?} $text {$::env(\1)} text
 set rtl [concat -top $opt(-top) [subst -nocommands -nobackslashes $text]]
 foreach item $opt(-define) { lappend rtl -define $item }
