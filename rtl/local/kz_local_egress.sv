@@ -5,7 +5,8 @@
 // lanes with a ready packet chooses the next packet, which then streams whole on
 // AXI4-Stream. A packet that carried poison on any flit is popped one flit per
 // cycle without TVALID and counted. Each lane returns credits like an input port,
-// starting with its free slots when the router is enabled.
+// starting with its free slots when the router is enabled. Only the adaptive and
+// escape lanes are built, because control-lane flits go to the mailbox.
 module kz_local_egress
   import kz_pkg::*;
 #(
@@ -37,14 +38,7 @@ module kz_local_egress
   } egress_flit_t;
 
   function automatic int unsigned lane_depth(input int unsigned lane);
-    if (lane == int'(LaneAdaptive)) begin
-      return Cfg.EgressAdaptiveDepth;
-    end else if (lane == int'(LaneEscape)) begin
-      return Cfg.EgressEscapeDepth;
-    end else if (lane == int'(LaneControl)) begin
-      return Cfg.EgressControlDepth;
-    end
-    return 0;
+    return (lane == int'(LaneEscape)) ? Cfg.EgressEscapeDepth : Cfg.EgressAdaptiveDepth;
   endfunction
 
   logic                        enable;
@@ -52,13 +46,14 @@ module kz_local_egress
   logic                        enable_rise;
 
   // Per lane buffers
-  logic         [NumLanes-1:0] push;
+  // verilator lint_off UNUSEDSIGNAL
+  // The control lane has no buffer to pop
   logic         [NumLanes-1:0] pop;
+  // verilator lint_on UNUSEDSIGNAL
   egress_flit_t [NumLanes-1:0] front;
   logic         [NumLanes-1:0] front_poisoned;
   logic         [NumLanes-1:0] ready;
   logic         [NumLanes-1:0] credit;
-  logic         [NumLanes-1:0] poison_seen_q;
 
   // Packet being sent
   logic         [NumLanes-1:0] lane_q;
@@ -94,92 +89,100 @@ module kz_local_egress
   end
 
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane
-    localparam int unsigned Depth = lane_depth(l);
-    localparam int unsigned LaneCountWidth = $clog2(Depth + 1);
-    localparam int unsigned PacketFlits = (l == int'(LaneControl)) ? 1 : MaxPacketFlits;
+    if (l == int'(LaneControl)) begin : g_unused
+      assign front[l]          = '0;
+      assign front_poisoned[l] = 1'b0;
+      assign ready[l]          = 1'b0;
+      assign credit[l]         = 1'b0;
+    end else begin : g_built
+      localparam int unsigned Depth = lane_depth(l);
+      localparam int unsigned LaneCountWidth = $clog2(Depth + 1);
 
-    // Nothing leaves before its tail, so a lane must hold a whole packet
-    if (Depth < PacketFlits) begin : g_too_shallow
-      $fatal(1, "egress lane %0d holds %0d flits, less than a packet", l, Depth);
-    end
-
-    egress_flit_t                      wdata;
-    logic                              packet_poisoned;
-    logic         [LaneCountWidth-1:0] flit_count;
-    logic         [LaneCountWidth-1:0] packet_count;
-    logic                              packets_empty;
-    logic         [LaneCountWidth-1:0] pending_q;
-    logic         [LaneCountWidth-1:0] free_next;
-
-    assign push[l]         = flit_i.valid && (flit_i.lane == lane_e'(l));
-    assign wdata.head      = flit_i.head;
-    assign wdata.tail      = flit_i.tail;
-    assign wdata.data      = flit_i.data;
-    assign packet_poisoned = poison_seen_q[l] || flit_i.poison;
-
-    // Flits, whose fill the credits bound, so full and empty stay open
-    /* verilator lint_off PINCONNECTEMPTY */
-    kz_fifo #(
-      .Depth (Depth),
-      .data_t(egress_flit_t)
-    ) u_flits (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (push[l]),
-      .wdata_i(wdata),
-      .pop_i  (pop[l]),
-      .rdata_o(front[l]),
-      .empty_o(),
-      .full_o (),
-      .count_o(flit_count)
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
-
-    // One entry per packet whose tail is buffered
-    /* verilator lint_off PINCONNECTEMPTY */
-    kz_fifo #(
-      .Depth (Depth),
-      .data_t(logic)
-    ) u_packets (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .push_i (push[l] && flit_i.tail),
-      .wdata_i(packet_poisoned),
-      .pop_i  (pop[l] && front[l].tail),
-      .rdata_o(front_poisoned[l]),
-      .empty_o(packets_empty),
-      .full_o (),
-      .count_o(packet_count)
-    );
-    /* verilator lint_on PINCONNECTEMPTY */
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        poison_seen_q[l] <= 1'b0;
-      end else if (push[l]) begin
-        poison_seen_q[l] <= packet_poisoned && !flit_i.tail;
+      // Nothing leaves before its tail, so a lane must hold a whole packet
+      if (Depth < MaxPacketFlits) begin : g_too_shallow
+        $fatal(1, "egress lane %0d holds %0d flits, less than a packet", l, Depth);
       end
-    end
 
-    // A lane whose last ready packet leaves in this cycle is not offered again
-    assign ready[l] = (tail_taken && lane_q[l]) ? (int'(packet_count) > 1) : !packets_empty;
+      logic                              push;
+      logic                              poison_seen_q;
+      egress_flit_t                      wdata;
+      logic                              packet_poisoned;
+      logic         [LaneCountWidth-1:0] flit_count;
+      logic         [LaneCountWidth-1:0] packet_count;
+      logic                              packets_empty;
+      logic         [LaneCountWidth-1:0] pending_q;
+      logic         [LaneCountWidth-1:0] free_next;
 
-    // Pending credits, loaded with the free slots when the router is enabled. A body flit
-    // granted in the cycle the router was disabled can arrive just then, so the load leaves
-    // out a flit arriving in that cycle.
-    assign free_next = LaneCountWidth'(Depth) - flit_count - LaneCountWidth'(push[l]) +
+      assign push            = flit_i.valid && (flit_i.lane == lane_e'(l));
+      assign wdata.head      = flit_i.head;
+      assign wdata.tail      = flit_i.tail;
+      assign wdata.data      = flit_i.data;
+      assign packet_poisoned = poison_seen_q || flit_i.poison;
+
+      // Flits, whose fill the credits bound, so full and empty stay open
+      /* verilator lint_off PINCONNECTEMPTY */
+      kz_fifo #(
+        .Depth (Depth),
+        .data_t(egress_flit_t)
+      ) u_flits (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .push_i (push),
+        .wdata_i(wdata),
+        .pop_i  (pop[l]),
+        .rdata_o(front[l]),
+        .empty_o(),
+        .full_o (),
+        .count_o(flit_count)
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+
+      // One entry per packet whose tail is buffered
+      /* verilator lint_off PINCONNECTEMPTY */
+      kz_fifo #(
+        .Depth (Depth),
+        .data_t(logic)
+      ) u_packets (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .push_i (push && flit_i.tail),
+        .wdata_i(packet_poisoned),
+        .pop_i  (pop[l] && front[l].tail),
+        .rdata_o(front_poisoned[l]),
+        .empty_o(packets_empty),
+        .full_o (),
+        .count_o(packet_count)
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          poison_seen_q <= 1'b0;
+        end else if (push) begin
+          poison_seen_q <= packet_poisoned && !flit_i.tail;
+        end
+      end
+
+      // A lane whose last ready packet leaves in this cycle is not offered again
+      assign ready[l] = (tail_taken && lane_q[l]) ? (int'(packet_count) > 1) : !packets_empty;
+
+      // Pending credits, loaded with the free slots when the router is enabled. A body flit
+      // granted in the cycle the router was disabled can arrive just then, so the load leaves
+      // out a flit arriving in that cycle.
+      assign free_next = LaneCountWidth'(Depth) - flit_count - LaneCountWidth'(push) +
         LaneCountWidth'(pop[l]);
-    assign credit[l] = enable && (pending_q != '0);
+      assign credit[l] = enable && (pending_q != '0);
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        pending_q <= '0;
-      end else if (!enable) begin
-        pending_q <= '0;
-      end else if (enable_rise) begin
-        pending_q <= free_next;
-      end else begin
-        pending_q <= pending_q + LaneCountWidth'(pop[l]) - LaneCountWidth'(credit[l]);
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          pending_q <= '0;
+        end else if (!enable) begin
+          pending_q <= '0;
+        end else if (enable_rise) begin
+          pending_q <= free_next;
+        end else begin
+          pending_q <= pending_q + LaneCountWidth'(pop[l]) - LaneCountWidth'(credit[l]);
+        end
       end
     end
   end
@@ -251,7 +254,7 @@ module kz_local_egress
     req_o.tuser.first    = current.head;
     req_o.tuser.reinject = current.head ? reinject : reinject_q;
     req_o.tuser.cause    = current.head ? header.eject_cause : cause_q;
-    req_o.tuser.control  = lane_q[LaneControl];
+    req_o.tuser.control  = 1'b0;
   end
 
   always_comb begin
@@ -297,12 +300,17 @@ module kz_local_egress
   a_lane_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
     $onehot0(lane_q));
 
+  a_no_control_flit : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    flit_i.valid |-> flit_i.lane != LaneControl);
+
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane_check
-    a_credit_conserved : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      enable |-> int'(g_lane[l].pending_q) + int'(g_lane[l].flit_count) <=
-        int'(lane_depth(l)));
-    a_current_ready : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lane_q[l] |-> !g_lane[l].packets_empty);
+    if (l != int'(LaneControl)) begin : g_built
+      a_credit_conserved : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        enable |-> int'(g_lane[l].g_built.pending_q) + int'(g_lane[l].g_built.flit_count) <=
+          int'(lane_depth(l)));
+      a_current_ready : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lane_q[l] |-> !g_lane[l].g_built.packets_empty);
+    end
   end
 `endif
   // verilog_format: on

@@ -1,4 +1,5 @@
-// Local interface: AXI4-Stream ingress into port 0 and egress from it
+// Local interface: AXI4-Stream ingress into port 0 and egress from it, with the
+// mailbox on port 0's control lane
 module kz_local_if
   import kz_pkg::*;
 #(
@@ -13,16 +14,11 @@ module kz_local_if
   input  logic             rst_ni,
   input  kz_node_cfg_t     node_cfg_i,
   input  epoch_t           current_epoch_i,
-  // verilator lint_off UNUSEDSIGNAL
-  // Throttling and the mailbox merge are tied off for now
   input  logic             epoch_change_i,
   input  flit_t            mbox_flit_i,
-  // verilator lint_on UNUSEDSIGNAL
   output logic             mbox_ready_o,
   output flit_t            mbox_rx_flit_o,
-  // verilator lint_off UNUSEDSIGNAL
   input  logic             mbox_rx_credit_i,
-  // verilator lint_on UNUSEDSIGNAL
   input  axis_in_req_t     ingress_req_i,
   output axis_rsp_t        ingress_rsp_o,
   output axis_out_req_t    egress_req_o,
@@ -36,9 +32,13 @@ module kz_local_if
   output kz_local_events_t events_o
 );
 
-  logic bad_inject;
-  logic dead_dest;
-  logic poison_drop;
+  logic    bad_inject;
+  logic    dead_dest;
+  logic    poison_drop;
+  logic    reinject;
+  logic    to_mailbox;
+  flit_t   egress_flit;
+  credit_t egress_credit;
 
   kz_local_ingress #(
     .Cfg          (Cfg),
@@ -51,15 +51,34 @@ module kz_local_if
     .rst_ni         (rst_ni),
     .node_cfg_i     (node_cfg_i),
     .current_epoch_i(current_epoch_i),
+    .epoch_change_i (epoch_change_i),
     .req_i          (ingress_req_i),
     .rsp_o          (ingress_rsp_o),
+    .mbox_flit_i    (mbox_flit_i),
+    .mbox_ready_o   (mbox_ready_o),
     .flit_o         (inject_flit_o),
     .credit_i       (inject_credit_i),
     .dead_addr_o    (dead_addr_o),
     .dead_i         (dead_i),
     .bad_inject_o   (bad_inject),
-    .dead_dest_o    (dead_dest)
+    .dead_dest_o    (dead_dest),
+    .reinject_o     (reinject)
   );
+
+  // Control-lane flits of port 0 go to the mailbox, whose free slots are that lane's credits
+  assign to_mailbox = eject_flit_i.lane == LaneControl;
+
+  always_comb begin
+    egress_flit          = eject_flit_i;
+    egress_flit.valid    = eject_flit_i.valid && !to_mailbox;
+    mbox_rx_flit_o       = eject_flit_i;
+    mbox_rx_flit_o.valid = eject_flit_i.valid && to_mailbox;
+  end
+
+  always_comb begin
+    eject_credit_o                     = egress_credit;
+    eject_credit_o.credit[LaneControl] = mbox_rx_credit_i;
+  end
 
   kz_local_egress #(
     .Cfg           (Cfg),
@@ -71,21 +90,19 @@ module kz_local_if
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .node_cfg_i   (node_cfg_i),
-    .flit_i       (eject_flit_i),
-    .credit_o     (eject_credit_o),
+    .flit_i       (egress_flit),
+    .credit_o     (egress_credit),
     .req_o        (egress_req_o),
     .rsp_i        (egress_rsp_i),
     .poison_drop_o(poison_drop)
   );
-
-  assign mbox_ready_o   = 1'b0;
-  assign mbox_rx_flit_o = '0;
 
   always_comb begin
     events_o             = '0;
     events_o.bad_inject  = bad_inject;
     events_o.dead_dest   = dead_dest;
     events_o.poison_drop = poison_drop;
+    events_o.reinject    = reinject;
   end
 
 endmodule

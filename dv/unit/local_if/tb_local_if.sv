@@ -177,6 +177,7 @@ module tb_local_if;
         model_dropping = !beat.last;
       end else begin
         expect_flit(1'b1, beat.last, 1'b0, 1'b1, filled_head(beat));
+        if (beat.reinject) model_reinject++;
         model_open = !beat.last;
         model_written = 1;
       end
@@ -199,21 +200,49 @@ module tb_local_if;
     end
   endfunction
 
-  // Accepted beats go to the model
-  beat_t accepted;
-  int    beats_accepted;
+  // Accepted beats go to the model in the next cycle, when the router checks them,
+  // and only if it is still enabled then. Clearing enable closes the framing.
+  beat_t  accepted;
+  logic   accepted_valid;
+  int     beats_accepted;
+  int     model_reinject;
+  longint last_new_cycle;
+  int     last_new_gap;
+  int     throttled_first;
 
-  always @(posedge clk) begin
-    if (rst_n && ingress_req.tvalid && ingress_rsp.tready) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accepted_valid = 1'b0;
+      last_new_cycle = -1000;
+    end else begin
+      if (accepted_valid && node_cfg.enable) model_beat(accepted);
+      accepted_valid = 1'b0;
       if (!node_cfg.enable) begin
-        fail("ingress beat accepted while disabled");
+        model_open = 1'b0;
+        model_dropping = 1'b0;
+        last_new_cycle = -1000;
       end
-      accepted.data = ingress_req.tdata;
-      accepted.first = ingress_req.tuser.first;
-      accepted.reinject = ingress_req.tuser.reinject;
-      accepted.last = ingress_req.tlast;
-      beats_accepted++;
-      model_beat(accepted);
+      if (ingress_req.tvalid && ingress_rsp.tready) begin
+        if (!node_cfg.enable) begin
+          fail("ingress beat accepted while disabled");
+        end
+        accepted.data = ingress_req.tdata;
+        accepted.first = ingress_req.tuser.first;
+        accepted.reinject = ingress_req.tuser.reinject;
+        accepted.last = ingress_req.tlast;
+        accepted_valid = 1'b1;
+        beats_accepted++;
+        // Gap between new local packets during an epoch change, with the gap in
+        // force when the previous one was accepted
+        if (accepted.first && !accepted.reinject) begin
+          if (epoch_change && cycle - last_new_cycle < longint'(last_new_gap))
+            fail($sformatf("new packet %0d cycles after the previous one, gap %0d",
+                           cycle - last_new_cycle, last_new_gap));
+          if (epoch_change && cycle - last_new_cycle < 64) throttled_first++;
+          last_new_cycle = cycle;
+          last_new_gap = int'(node_cfg.throttle_gap);
+        end
+      end
     end
   end
 
@@ -221,6 +250,7 @@ module tb_local_if;
   int   port_fill;
   int   port_pending;
   int   port_drain_percent;
+  int   control_drain_percent;
   logic port_enable_q;
   int   flits_injected;
 
@@ -262,20 +292,48 @@ module tb_local_if;
     end
   endfunction
 
+  // Flits arrive from the mailbox on the control lane
+  kz_flit_t mbox_sent[$];
+  int       control_fill;
+  int       control_pending;
+  int       mbox_delivered;
+
+  function automatic void check_control(input kz_flit_t flit);
+    kz_flit_t expected;
+    if (mbox_sent.size() == 0) begin
+      fail("control flit on port 0 without a mailbox flit");
+      return;
+    end
+    expected = mbox_sent.pop_front();
+    if (!flit.head || !flit.tail || flit.poison) fail("mailbox flit framing");
+    if (flit.data != expected.data) fail("mailbox flit data");
+    mbox_delivered++;
+  endfunction
+
+  // Port 0 takes flits while it is live, one cycle behind enable like the router
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_fill <= 0;
       port_pending <= 0;
+      control_fill = 0;
+      control_pending = 0;
       port_enable_q <= 1'b0;
       inject_credit <= '0;
     end else begin
       int fill;
       int pending;
       int freed;
+      int control_freed;
       fill = port_fill;
       pending = port_pending;
       freed = 0;
-      if (inject_flit.valid && node_cfg.enable) begin
+      control_freed = 0;
+      if (inject_flit.valid && !port_enable_q) fail("flit toward port 0 while it is not live");
+      if (inject_flit.valid && port_enable_q && inject_flit.lane == LaneControl) begin
+        control_fill++;
+        if (control_fill > Cfg.ControlDepth) fail("control lane overflow, a flit without a credit");
+        check_control(inject_flit);
+      end else if (inject_flit.valid && port_enable_q) begin
         fill++;
         flits_injected++;
         if (fill > InjectDepth) fail("local input port overflow, a flit without a credit");
@@ -285,19 +343,83 @@ module tb_local_if;
         fill--;
         freed = 1;
       end
+      if (control_fill > 0 && $urandom_range(99) < control_drain_percent) begin
+        control_fill--;
+        control_freed = 1;
+      end
       if (inject_credit.credit[LaneAdaptive]) pending--;
+      if (inject_credit.credit[LaneControl]) control_pending--;
       if (!node_cfg.enable) begin
         pending = 0;
+        control_pending = 0;
       end else if (!port_enable_q) begin
         pending = InjectDepth - fill;
+        control_pending = Cfg.ControlDepth - control_fill;
       end else begin
         pending += freed;
+        control_pending += control_freed;
       end
       port_fill <= fill;
       port_pending <= pending;
       port_enable_q <= node_cfg.enable;
       inject_credit.credit <= '0;
       inject_credit.credit[LaneAdaptive] <= node_cfg.enable && pending > 0;
+      inject_credit.credit[LaneControl] <= node_cfg.enable && control_pending > 0;
+    end
+  end
+
+  // Mailbox TX: a flit is held until it is taken, then a random pause
+  int   mbox_send_percent;
+  int   mbox_credits;
+  int   mbox_waiting;
+  int   mbox_taken;
+
+  always @(negedge clk) begin
+    if (!mbox_flit.valid && $urandom_range(99) < mbox_send_percent) begin
+      mbox_flit = '0;
+      mbox_flit.valid = 1'b1;
+      mbox_flit.lane = LaneControl;
+      mbox_flit.head = 1'b1;
+      mbox_flit.tail = 1'b1;
+      mbox_flit.data = random_data();
+    end
+  end
+
+  // Credits the ingress holds for the control lane, as the testbench counts them.
+  // With a credit held the flit must be taken within three cycles.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbox_credits = 0;
+      mbox_waiting = 0;
+    end else begin
+      if (mbox_ready) begin
+        if (!mbox_flit.valid) fail("mbox_ready_o without a mailbox flit");
+        if (mbox_credits == 0) fail("mailbox flit taken without a control credit");
+        mbox_sent.push_back(mbox_flit);
+        mbox_taken++;
+        mbox_credits--;
+        mbox_waiting = 0;
+        mbox_flit.valid <= 1'b0;
+      end else if (mbox_flit.valid && node_cfg.enable && mbox_credits > 0) begin
+        mbox_waiting++;
+        if (mbox_waiting > 3) fail($sformatf("mailbox flit waits %0d cycles", mbox_waiting));
+      end
+      if (!node_cfg.enable) mbox_credits = 0;
+      else mbox_credits += int'(inject_credit.credit[LaneControl]);
+      if (mbox_credits > Cfg.ControlDepth) fail("control credits above the lane depth");
+    end
+  end
+
+  // A taken mailbox flit is the next flit toward port 0, so no ingress flit was written with it
+  logic mbox_ready_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mbox_ready_q <= 1'b0;
+    end else begin
+      if (mbox_ready_q && !(inject_flit.valid && inject_flit.lane == LaneControl))
+        fail("taken mailbox flit is not the next flit toward port 0");
+      mbox_ready_q <= mbox_ready;
     end
   end
 
@@ -435,17 +557,20 @@ module tb_local_if;
     repeat (8) @(negedge clk);
     while (inject_expected.size() != 0) @(negedge clk);
     repeat (4) @(negedge clk);
+    while (mbox_sent.size() != 0) @(negedge clk);
   endtask
 
   int seen_bad_inject;
   int seen_dead_dest;
   int seen_poison_drop;
+  int seen_reinject;
 
   always @(posedge clk) begin
     if (rst_n) begin
       seen_bad_inject += int'(events.bad_inject);
       seen_dead_dest += int'(events.dead_dest);
       seen_poison_drop += int'(events.poison_drop);
+      seen_reinject += int'(events.reinject);
     end
   end
 
@@ -457,6 +582,10 @@ module tb_local_if;
                      model_bad_inject));
     if (seen_dead_dest != model_dead_dest)
       fail($sformatf("%s: dead_dest %0d, expected %0d", phase, seen_dead_dest, model_dead_dest));
+    if (seen_reinject != model_reinject)
+      fail($sformatf("%s: reinject %0d, expected %0d", phase, seen_reinject, model_reinject));
+    if (mbox_sent.size() != 0)
+      fail($sformatf("%s: %0d mailbox flits taken but never written", phase, mbox_sent.size()));
   endtask
 
   // Node 0 stays alive and node 1 is dead, so both kinds exist at any radix above 1
@@ -543,6 +672,7 @@ module tb_local_if;
     model_open = 1'b0;
     model_dropping = 1'b0;
     inject_expected.delete();
+    mbox_sent.delete();
     // The sender does not see the reset and offers its next beat
     ingress_req.tvalid = 1'b1;
     ingress_req.tdata = rest[0].data;
@@ -576,6 +706,117 @@ module tb_local_if;
     ingress_settle();
   endtask
 
+  // Accept cycles of first beats, for the throttle cases
+  longint first_cycles[$];
+
+  always @(posedge clk) begin
+    if (rst_n && ingress_req.tvalid && ingress_rsp.tready && ingress_req.tuser.first)
+      first_cycles.push_back(cycle);
+  end
+
+  // One-beat packets back to back, new or reinjected; returns the accept spacing
+  task automatic send_singles(input int count, input logic reinject, ref longint spacing[$]);
+    beat_t beats[$];
+    int gap;
+    for (int i = 0; i < count; i++) make_packet(beats, 1, pick_dest(1'b0, 1'b0), reinject, 1'b1);
+    first_cycles.delete();
+    gap = gap_percent;
+    gap_percent = 0;
+    send_beats(beats);
+    gap_percent = gap;
+    spacing.delete();
+    for (int i = 1; i < first_cycles.size(); i++)
+      spacing.push_back(first_cycles[i] - first_cycles[i-1]);
+  endtask
+
+  function automatic void expect_spacing(input string name, input longint spacing[$],
+                                         input longint expected);
+    foreach (spacing[i])
+      if (spacing[i] != expected)
+        fail($sformatf("%s: first beats %0d cycles apart, expected %0d", name, spacing[i],
+                       expected));
+  endfunction
+
+  // The gap between new packets during a change, and the packets it leaves alone
+  task automatic throttle_directed();
+    longint spacing[$];
+    int gaps[5];
+    int mbox;
+    mbox = mbox_send_percent;
+    mbox_send_percent = 0;
+    port_drain_percent = 100;
+    ingress_settle();
+
+    // Without a change, and with a gap of 0, new packets go every cycle
+    node_cfg.throttle_gap = 6'd12;
+    epoch_change = 1'b0;
+    send_singles(8, 1'b0, spacing);
+    expect_spacing("no change", spacing, 1);
+    epoch_change = 1'b1;
+    node_cfg.throttle_gap = 6'd0;
+    send_singles(8, 1'b0, spacing);
+    expect_spacing("gap 0", spacing, 1);
+    ingress_settle();
+
+    // Every gap value that fits a short run
+    gaps = '{1, 2, 5, 12, 63};
+    foreach (gaps[i]) begin
+      int gap_value;
+      gap_value = gaps[i];
+      repeat (70) @(negedge clk);
+      node_cfg.throttle_gap = 6'(gap_value);
+      send_singles(5, 1'b0, spacing);
+      expect_spacing($sformatf("gap %0d", gap_value), spacing, gap_value);
+      ingress_settle();
+    end
+
+    // Reinjected packets pass during the gap and do not restart it
+    node_cfg.throttle_gap = 6'd20;
+    repeat (30) @(negedge clk);
+    send_singles(1, 1'b0, spacing);
+    send_singles(6, 1'b1, spacing);
+    expect_spacing("reinjected", spacing, 1);
+    send_singles(2, 1'b0, spacing);
+    expect_spacing("after reinjected", spacing, 20);
+    ingress_settle();
+
+    // The mailbox passes during the gap
+    mbox_send_percent = 100;
+    send_singles(4, 1'b0, spacing);
+    expect_spacing("with the mailbox", spacing, 20);
+    ingress_settle();
+    check_ingress_counts("throttle");
+    mbox_send_percent = mbox;
+    epoch_change = 1'b0;
+  endtask
+
+  // Enable cleared in the middle of packets: the rest of an open packet is dropped
+  // after enable returns, and the next packet starts clean
+  task automatic enable_clear_case(input int rounds);
+    beat_t beats[$];
+    for (int round = 0; round < rounds; round++) begin
+      fork
+        begin
+          beats.delete();
+          for (int p = 0; p < 6; p++)
+            make_packet(beats, $urandom_range(MaxFlits, 1), pick_dest(1'b0, 1'b0), coin(), 1'b1);
+          send_beats(beats);
+        end
+        begin
+          repeat ($urandom_range(30, 2)) @(negedge clk);
+          node_cfg.enable = 1'b0;
+          repeat ($urandom_range(6, 1)) @(negedge clk);
+          node_cfg.enable = 1'b1;
+        end
+      join
+      beats.delete();
+      make_packet(beats, 3, pick_dest(1'b0, 1'b0), 1'b0, 1'b1);
+      send_beats(beats);
+      ingress_settle();
+      check_ingress_counts($sformatf("enable cleared, round %0d", round));
+    end
+  endtask
+
   // TREADY rules outside the driver
   always @(negedge clk) begin
     #1;
@@ -598,7 +839,7 @@ module tb_local_if;
   function automatic int egress_depth(input int lane);
     if (lane == LaneA) return Cfg.EgressAdaptiveDepth;
     if (lane == LaneE) return Cfg.EgressEscapeDepth;
-    return Cfg.EgressControlDepth;
+    return Cfg.MailboxDepth;
   endfunction
 
   function automatic int packet_key(input int lane, input int seq);
@@ -635,9 +876,12 @@ module tb_local_if;
       end
       packet.data[i] = flit.data;
       egress_todo[lane].push_back(flit);
+      if (lane == LaneC) rx_expected.push_back(flit);
     end
-    egress_expected[lane].push_back(packet);
-    if (poison) egress_poisoned++;
+    if (lane != LaneC) begin
+      egress_expected[lane].push_back(packet);
+      if (poison) egress_poisoned++;
+    end
   endfunction
 
   function automatic void egress_make_random(input int lane);
@@ -693,6 +937,57 @@ module tb_local_if;
         flit.data = random_data();
       end
       egress_pipe = flit;
+    end
+  end
+
+  // Mailbox RX: control-lane flits of port 0 arrive here unchanged, in order, and its
+  // free slots are that lane's credits, loaded when the router is enabled
+  kz_flit_t rx_expected[$];
+  int       rx_fill;
+  int       rx_pending;
+  int       rx_pop_percent;
+  int       rx_received;
+  logic     rx_enable_q;
+  logic     rx_credit_q;
+
+  assign mbox_rx_credit = rx_credit_q && node_cfg.enable;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_fill = 0;
+      rx_pending = 0;
+      rx_enable_q = 1'b0;
+      rx_credit_q <= 1'b0;
+    end else begin
+      int popped;
+      if (mbox_rx_flit.valid != (eject_flit.valid && eject_flit.lane == LaneControl))
+        fail("mbox_rx_flit_o does not follow the control lane of port 0");
+      if (eject_credit.credit[LaneC] != mbox_rx_credit)
+        fail("control-lane credit of port 0 does not come from the mailbox");
+      if (mbox_rx_flit.valid) begin
+        if (rx_expected.size() == 0) begin
+          fail("unexpected flit toward the mailbox");
+        end else if (mbox_rx_flit != rx_expected[0]) begin
+          fail("flit toward the mailbox differs from the one sent");
+          void'(rx_expected.pop_front());
+        end else begin
+          void'(rx_expected.pop_front());
+        end
+        rx_fill++;
+        rx_received++;
+        if (rx_fill > Cfg.MailboxDepth) fail("mailbox RX overflow, a flit without a credit");
+      end
+      popped = 0;
+      if (rx_fill > 0 && $urandom_range(99) < rx_pop_percent) begin
+        rx_fill--;
+        popped = 1;
+      end
+      if (!node_cfg.enable) rx_pending = 0;
+      else if (!rx_enable_q) rx_pending = Cfg.MailboxDepth - rx_fill;
+      else rx_pending += popped;
+      rx_credit_q <= node_cfg.enable && rx_pending > 0;
+      if (node_cfg.enable && rx_pending > 0) rx_pending--;
+      rx_enable_q = node_cfg.enable;
     end
   end
 
@@ -798,7 +1093,7 @@ module tb_local_if;
       for (int i = 0; i < egress_expected[l].size(); i++)
         waiting += int'(!egress_expected[l][i].poisoned);
     end
-    return waiting;
+    return waiting + rx_expected.size();
   endfunction
 
   task automatic egress_settle();
@@ -851,7 +1146,7 @@ module tb_local_if;
     repeat (30) @(negedge clk);
     egress_ready_percent = 100;
     egress_settle();
-    expected_order = '{LaneA, LaneE, LaneC, LaneA, LaneE, LaneA};
+    expected_order = '{LaneA, LaneE, LaneA, LaneE, LaneA};
     if (egress_order.size() != expected_order.size()) begin
       fail($sformatf("egress round robin delivered %0d packets", egress_order.size()));
     end else begin
@@ -874,7 +1169,9 @@ module tb_local_if;
     epoch = 4'h3;
     epoch_change = 1'b0;
     mbox_flit = '0;
-    mbox_rx_credit = 1'b0;
+    control_drain_percent = 50;
+    mbox_send_percent = 20;
+    rx_pop_percent = 50;
     port_drain_percent = 60;
     gap_percent = 30;
     egress_send_percent = 70;
@@ -903,6 +1200,27 @@ module tb_local_if;
     ingress_settle();
     check_ingress_counts("random traffic");
     check_egress_final("random traffic");
+
+    // Random traffic during an epoch change with random gaps, the mailbox busy
+    mbox_send_percent = 60;
+    control_drain_percent = 30;
+    for (int i = 0; i < 6; i++) begin
+      node_cfg.throttle_gap = 6'($urandom_range(i * 10));
+      epoch_change = 1'b1;
+      ingress_random(60);
+      ingress_settle();
+      epoch_change = 1'b0;
+      ingress_random(20);
+    end
+    ingress_settle();
+    check_ingress_counts("epoch change");
+    if (throttled_first == 0) fail("no new packet followed another within 64 cycles in a change");
+    throttle_directed();
+    mbox_send_percent = 20;
+    control_drain_percent = 50;
+
+    // Enable cleared under ingress traffic
+    enable_clear_case(30);
 
     // Slow drain and dense beats, so TREADY waits for credits
     port_drain_percent = 8;
@@ -981,6 +1299,10 @@ module tb_local_if;
              seen_dead_dest);
     $display("egress: %0d packets delivered, %0d poisoned dropped", egress_delivered,
              seen_poison_drop);
+    $display("mailbox: %0d flits sent, %0d received; %0d reinjected packets", mbox_delivered,
+             rx_received, seen_reinject);
+    if (mbox_delivered < 100) fail("fewer than 100 mailbox flits sent");
+    if (rx_received < 50) fail("fewer than 50 control flits toward the mailbox");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
