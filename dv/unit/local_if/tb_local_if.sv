@@ -125,6 +125,7 @@ module tb_local_if;
   int             model_written;
   int             model_bad_inject;
   int             model_dead_dest;
+  int             model_reinject;
 
   function automatic void expect_flit(input logic head, input logic tail, input logic poison,
                                       input logic check_data, input logic [DataWidth-1:0] data);
@@ -205,7 +206,6 @@ module tb_local_if;
   beat_t  accepted;
   logic   accepted_valid;
   int     beats_accepted;
-  int     model_reinject;
   longint last_new_cycle;
   int     last_new_gap;
   int     throttled_first;
@@ -825,6 +825,7 @@ module tb_local_if;
 
   // Egress side
   kz_flit_t       egress_todo      [NumLanes][$];
+  kz_flit_t       rx_expected      [$];
   egress_packet_t egress_expected  [NumLanes][$];
   longint         tail_cycle       [int];
   int             egress_seq       [NumLanes];
@@ -942,7 +943,6 @@ module tb_local_if;
 
   // Mailbox RX: control-lane flits of port 0 arrive here unchanged, in order, and its
   // free slots are that lane's credits, loaded when the router is enabled
-  kz_flit_t rx_expected[$];
   int       rx_fill;
   int       rx_pending;
   int       rx_pop_percent;

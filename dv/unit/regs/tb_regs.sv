@@ -3,7 +3,8 @@ module tb_regs;
   import kz_pkg::*;
 
   localparam kz_cfg_t Cfg = KzDefaultCfg;
-  localparam int NumCounters = 7;
+  localparam int NumCounters = 13;
+  localparam int EventDepth = Cfg.EventDepth;
   localparam logic [31:0] EntryMask = Cfg.DetourTable ? 32'h0003_FFFF : 32'h0000_0FFF;
   localparam longint CounterMax = 64'hFFFF_FFFF;
 
@@ -14,14 +15,31 @@ module tb_regs;
   localparam logic [11:0] AddrRadix = 12'h00C;
   localparam logic [11:0] AddrThreshold = 12'h010;
   localparam logic [11:0] AddrHopBudget = 12'h014;
+  localparam logic [11:0] AddrThrottleGap = 12'h018;
+  localparam logic [11:0] AddrFaultReport = 12'h01C;
   localparam logic [11:0] AddrBankCmd = 12'h020;
   localparam logic [11:0] AddrBankStatus = 12'h024;
+  localparam logic [11:0] AddrDrain0 = 12'h028;
+  localparam logic [11:0] AddrDrain1 = 12'h02C;
   localparam logic [11:0] AddrTableAddr = 12'h030;
   localparam logic [11:0] AddrTableData = 12'h034;
   localparam logic [11:0] AddrBitmapAddr = 12'h038;
   localparam logic [11:0] AddrBitmapData = 12'h03C;
   localparam logic [11:0] AddrLinkStatus = 12'h040;
+  localparam logic [11:0] AddrMboxData0 = 12'h050;
+  localparam logic [11:0] AddrMboxData1 = 12'h054;
+  localparam logic [11:0] AddrMboxData2 = 12'h058;
+  localparam logic [11:0] AddrMboxCmd = 12'h05C;
+  localparam logic [11:0] AddrMboxStatus = 12'h060;
+  localparam logic [11:0] AddrMboxRx0 = 12'h064;
+  localparam logic [11:0] AddrMboxRx3 = 12'h070;
+  localparam logic [11:0] AddrMboxPop = 12'h074;
   localparam logic [11:0] AddrCounter = 12'h080;
+  localparam logic [11:0] AddrEventStatus = 12'h0C0;
+  localparam logic [11:0] AddrEventData = 12'h0C4;
+  localparam logic [11:0] AddrIrqStatus = 12'h0D0;
+  localparam logic [11:0] AddrIrqEnable = 12'h0D4;
+  localparam logic [11:0] AddrLast = 12'h0D4;
 
   // Counter order in the map
   localparam int CntDeadDest = 0;
@@ -31,6 +49,12 @@ module tb_regs;
   localparam int CntRecoverHops = 4;
   localparam int CntEject = 5;
   localparam int CntLinkError = 6;
+  localparam int CntTruncate = 7;
+  localparam int CntDrain = 8;
+  localparam int CntDrainFlit = 9;
+  localparam int CntTimeout = 10;
+  localparam int CntReinject = 11;
+  localparam int CntMailbox = 12;
 
   logic                               clk;
   logic                               rst_n;
@@ -93,9 +117,6 @@ module tb_regs;
     $error("[%0d] %s", cycle, message);
   endfunction
 
-  always @(posedge clk) begin
-    if (irq !== 1'b0) fail("irq_o is not 0");
-  end
 
   // Reconfiguration controller, answering after a random delay
   logic [31:0] table_model  [NumBanks][NumNodes];
@@ -203,8 +224,11 @@ module tb_regs;
   longint counter_model[NumCounters];
   int     event_percent;
 
+  logic hold_events;
+
   always @(negedge clk) begin
     kz_port_events_t port;
+    if (!hold_events) begin
     for (int p = 0; p < NumPorts; p++) begin
       port = '0;
       if ($urandom_range(99) < event_percent) port.dead_dest = 1'b1;
@@ -212,12 +236,21 @@ module tb_regs;
       if ($urandom_range(99) < event_percent) port.recover_blocked = 1'b1;
       if ($urandom_range(99) < event_percent) port.recover_hops = 1'b1;
       if ($urandom_range(99) < event_percent) port.eject = 1'b1;
+      if ($urandom_range(99) < event_percent) port.eject_timeout = 1'b1;
+      if ($urandom_range(99) < event_percent) port.truncate = 1'b1;
       port_events[p] = port;
+      out_events[p] = '0;
+      if ($urandom_range(99) < event_percent) out_events[p].drain_packet = 1'b1;
+      if ($urandom_range(99) < event_percent) out_events[p].drain_flit = 1'b1;
     end
     local_events = '0;
     if ($urandom_range(99) < event_percent) local_events.bad_inject = 1'b1;
     if ($urandom_range(99) < event_percent) local_events.dead_dest = 1'b1;
     if ($urandom_range(99) < event_percent) local_events.poison_drop = 1'b1;
+    if ($urandom_range(99) < event_percent) local_events.reinject = 1'b1;
+    if ($urandom_range(999) < 10 * event_percent / 4) link_live = link_live ^ 6'(1 << $urandom_range(5));
+    end
+    foreach (drain[b]) drain[b] = kz_drain_status_t'($urandom());
   end
 
   // Pulses as the registers sample them, summed per counter
@@ -232,10 +265,16 @@ module tb_regs;
         amount[CntRecoverBlocked] += int'(port_events[p].recover_blocked);
         amount[CntRecoverHops] += int'(port_events[p].recover_hops);
         amount[CntEject] += int'(port_events[p].eject);
+        amount[CntTimeout] += int'(port_events[p].eject_timeout);
+        amount[CntTruncate] += int'(port_events[p].truncate);
+        amount[CntDrain] += int'(out_events[p].drain_packet);
+        amount[CntDrainFlit] += int'(out_events[p].drain_flit);
       end
       amount[CntBadInject] += int'(local_events.bad_inject);
       amount[CntDeadDest] += int'(local_events.dead_dest);
       amount[CntPoison] += int'(local_events.poison_drop);
+      amount[CntReinject] += int'(local_events.reinject);
+      amount[CntMailbox] += int'(mbox_events.arrival);
       foreach (amount[c]) begin
         if (amount[c] != 0) begin
           pulse.cycle = cycle;
@@ -246,7 +285,8 @@ module tb_regs;
     end
   end
 
-  // An event in cycle t is read from cycle t + 3 on; a clear in cycle w drops events up to w - 2
+  // An event in cycle t is read from cycle t + 3 on. A clear in cycle w drops exactly the
+  // events a read in cycle w shows, those up to w - 3, and keeps the later ones.
   function automatic longint counter_at(input int c, input longint read_cycle);
     while (pulses[c].size() > 0 && pulses[c][0].cycle <= read_cycle - 3) begin
       counter_model[c] += longint'(pulses[c][0].amount);
@@ -257,12 +297,263 @@ module tb_regs;
   endfunction
 
   function automatic void counter_clear(input int c, input longint write_cycle);
-    while (pulses[c].size() > 0 && pulses[c][0].cycle <= write_cycle - 2)
+    while (pulses[c].size() > 0 && pulses[c][0].cycle <= write_cycle - 3)
       void'(pulses[c].pop_front());
     counter_model[c] = 0;
   endfunction
 
+
+  // Mailbox: TX busy for a while after each send, an RX FIFO filled at random
+  typedef struct {
+    logic [11:0] dest;
+    logic [2:0]  port;
+    logic        neighbour;
+    logic [79:0] payload;
+  } send_t;
+
+  send_t        send_expected[$];
+  logic [31:0]  mbox_data_model[3];
+  logic [31:0]  last_event_read;
+  logic [127:0] rx_queue[$];
+  int           busy_left;
+  int           arrival_percent;
+  int           sends_seen;
+  int           pops_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_left = 0;
+      rx_queue.delete();
+      mbox_status <= '0;
+      mbox_events <= '0;
+    end else begin
+      kz_mbox_status_t status;
+      logic arrival;
+      // A send accepted in this cycle is expected as a pulse in the next
+      if (apb_req.psel && apb_req.penable && apb_rsp.pready && apb_req.pwrite &&
+          apb_req.paddr == AddrMboxCmd && !apb_rsp.pslverr) begin
+        send_t send;
+        send.dest = apb_req.pwdata[11:0];
+        send.port = apb_req.pwdata[14:12];
+        send.neighbour = apb_req.pwdata[16];
+        send.payload = {mbox_data_model[2][15:0], mbox_data_model[1], mbox_data_model[0]};
+        send_expected.push_back(send);
+      end
+      if (mbox_cmd.send) begin
+        sends_seen++;
+        if (mbox_status.tx_busy) fail("mailbox send while TX busy");
+        if (send_expected.size() == 0) begin
+          fail("mailbox send without an accepted MBOX_TX_CMD write");
+        end else begin
+          send_t expected;
+          expected = send_expected.pop_front();
+          if (mbox_cmd.dest != expected.dest || mbox_cmd.port != expected.port ||
+              mbox_cmd.neighbour != expected.neighbour || mbox_cmd.payload != expected.payload)
+            fail($sformatf("mailbox send fields %h %0d %0b %h, expected %h %0d %0b %h",
+                           mbox_cmd.dest, mbox_cmd.port, mbox_cmd.neighbour, mbox_cmd.payload,
+                           expected.dest, expected.port, expected.neighbour, expected.payload));
+        end
+        busy_left = $urandom_range(8, 1);
+      end else if (busy_left > 0) begin
+        busy_left--;
+      end
+      if (mbox_cmd.pop) begin
+        pops_seen++;
+        if (rx_queue.size() == 0) fail("mailbox pop while the RX FIFO is empty");
+        else void'(rx_queue.pop_front());
+      end
+      arrival = rx_queue.size() < Cfg.MailboxDepth && $urandom_range(99) < arrival_percent;
+      if (arrival) rx_queue.push_back({$urandom(), $urandom(), $urandom(), $urandom()});
+      status = '0;
+      status.tx_busy = busy_left > 0;
+      status.rx_count = 4'(rx_queue.size());
+      status.rx_valid = rx_queue.size() > 0;
+      // Data behind an empty FIFO is left random, the registers must read 0
+      status.rx_data = (rx_queue.size() > 0) ? rx_queue[0] :
+                       {$urandom(), $urandom(), $urandom(), $urandom()};
+      mbox_status <= status;
+      mbox_events <= '0;
+      mbox_events.arrival <= arrival;
+      mbox_events.sent <= coin();
+      mbox_events.report <= coin();
+    end
+  end
+
+  // Event FIFO, error cause and interrupt, cycle by cycle. Reads of EVENT_STATUS,
+  // EVENT_DATA and IRQ_STATUS are checked here against the state of their cycle.
+  kz_port_events_t  [NumPorts-1:0] m_port_q;
+  kz_out_events_t   [NumPorts-1:0] m_out_q;
+  kz_local_events_t                m_local_q;
+  logic                            m_arrival_q;
+  logic                            m_bank_error_q;
+  logic             [5:0]          m_live_q;
+  logic             [5:0]          m_live_prev_q;
+  logic             [15:0]         m_time;
+  logic             [7:0]          m_pending   [12];
+  logic             [15:0]         m_stamp     [12];
+  logic             [31:0]         m_fifo      [$];
+  logic                            m_overflow;
+  logic                            m_overflow_event_q;
+  logic                            m_error;
+  logic             [2:0]          m_irq_enable;
+  logic                            m_irq;
+  int                              entries_pushed;
+  int                              entries_dropped;
+  int                              event_reads;
+  int                              irq_high_cycles;
+
+  function automatic logic [7:0] kind_mask(input int kind);
+    logic [7:0] mask;
+    mask = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      case (kind)
+        3: mask[p] = m_port_q[p].dead_dest;
+        4: mask[p] = m_port_q[p].truncate;
+        5: mask[p] = m_out_q[p].drain_packet;
+        8: mask[p] = m_port_q[p].recover_blocked || m_port_q[p].recover_hops;
+        9: mask[p] = m_port_q[p].eject || m_port_q[p].eject_timeout;
+        12: mask[p] = m_port_q[p].link_error;
+        default: ;
+      endcase
+    end
+    for (int n = 0; n < 6; n++) begin
+      if (kind == 1) mask[n+1] = m_live_prev_q[n] && !m_live_q[n];
+      if (kind == 2) mask[n+1] = !m_live_prev_q[n] && m_live_q[n];
+    end
+    case (kind)
+      3: mask[0] = mask[0] || m_local_q.dead_dest;
+      6: mask[0] = m_local_q.bad_inject;
+      7: mask[0] = m_local_q.poison_drop;
+      10: mask[7] = m_arrival_q;
+      11: mask[7] = m_bank_error_q;
+      default: ;
+    endcase
+    return mask;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_port_q = '0;
+      m_out_q = '0;
+      m_local_q = '0;
+      m_arrival_q = 1'b0;
+      m_bank_error_q = 1'b0;
+      m_live_q = '0;
+      m_live_prev_q = '0;
+      m_time = '0;
+      foreach (m_pending[k]) begin
+        m_pending[k] = '0;
+        m_stamp[k] = '0;
+      end
+      m_fifo.delete();
+      m_overflow = 1'b0;
+      m_overflow_event_q = 1'b0;
+      m_error = 1'b0;
+      m_irq_enable = '0;
+      m_irq = 1'b0;
+    end else begin
+      logic        done;
+      logic        read_ok;
+      logic        write_ok;
+      logic [31:0] status_word;
+      logic [2:0]  irq_status;
+      logic        push;
+      logic [31:0] entry;
+      logic        pop;
+      logic        drop;
+      logic        link_error;
+      logic [7:0]  picked[12];
+
+      // Transfers that complete in this cycle
+      done = apb_req.psel && apb_req.penable && apb_rsp.pready;
+      read_ok = done && !apb_req.pwrite && !apb_rsp.pslverr;
+      write_ok = done && apb_req.pwrite && !apb_rsp.pslverr;
+
+      irq_status = {m_error, mbox_status.rx_valid, logic'(m_fifo.size() > 0)};
+      if (irq !== m_irq) fail($sformatf("irq_o %b, expected %b", irq, m_irq));
+      irq_high_cycles += int'(m_irq);
+      if (read_ok && apb_req.paddr == AddrEventStatus) begin
+        status_word = '0;
+        status_word[4:0] = 5'(m_fifo.size());
+        status_word[8] = m_overflow;
+        if (apb_rsp.prdata != status_word)
+          fail($sformatf("EVENT_STATUS %h, expected %h", apb_rsp.prdata, status_word));
+      end
+      if (read_ok && apb_req.paddr == AddrEventData) begin
+        event_reads++;
+        if (apb_rsp.prdata != ((m_fifo.size() > 0) ? m_fifo[0] : 32'h0))
+          fail($sformatf("EVENT_DATA %h, expected %h", apb_rsp.prdata,
+                         (m_fifo.size() > 0) ? m_fifo[0] : 32'h0));
+        if (m_fifo.size() > 0) last_event_read = m_fifo[0];
+        else last_event_read = '0;
+      end
+      if (read_ok && apb_req.paddr == AddrIrqStatus && apb_rsp.prdata != {29'h0, irq_status})
+        fail($sformatf("IRQ_STATUS %h, expected %h", apb_rsp.prdata, irq_status));
+
+      // Entry of this cycle, lowest kind then lowest port
+      push = 1'b0;
+      entry = '0;
+      foreach (picked[k]) picked[k] = '0;
+      for (int k = 0; k < 12 && !push; k++) begin
+        for (int p = 0; p < 8 && !push; p++) begin
+          if (m_pending[k][p]) begin
+            push = 1'b1;
+            entry = {m_stamp[k], 4'h0, 4'(p), 4'h0, 4'(k + 1)};
+            picked[k][p] = 1'b1;
+          end
+        end
+      end
+      pop = read_ok && apb_req.paddr == AddrEventData && m_fifo.size() > 0;
+      drop = push && m_fifo.size() == EventDepth && !pop;
+      if (pop) void'(m_fifo.pop_front());
+      if (push && !drop) begin
+        m_fifo.push_back(entry);
+        entries_pushed++;
+      end
+      if (drop) entries_dropped++;
+
+      // Sticky flags, a new error wins over its clear
+      link_error = 1'b0;
+      foreach (m_port_q[p]) link_error |= m_port_q[p].link_error;
+      if (m_overflow_event_q || m_bank_error_q || link_error) m_error = 1'b1;
+      else if (write_ok && apb_req.paddr == AddrIrqStatus && apb_req.pwdata[2]) m_error = 1'b0;
+      m_overflow = drop || (m_overflow &&
+                            !(write_ok && apb_req.paddr == AddrEventStatus && apb_req.pwdata[8]));
+      m_overflow_event_q = drop;
+      m_irq = |(irq_status & m_irq_enable);
+      if (write_ok && apb_req.paddr == AddrIrqEnable) m_irq_enable = apb_req.pwdata[2:0];
+
+      // Pending kinds take the events registered in the previous cycle
+      for (int k = 0; k < 12; k++) begin
+        logic [7:0] remaining;
+        logic [7:0] arriving;
+        remaining = m_pending[k] & ~picked[k];
+        arriving = kind_mask(k + 1);
+        if (remaining == '0 && arriving != '0) m_stamp[k] = m_time;
+        m_pending[k] = remaining | arriving;
+      end
+
+      // Inputs registered for the next cycle
+      m_port_q = port_events;
+      m_out_q = out_events;
+      m_local_q = local_events;
+      m_arrival_q = mbox_events.arrival;
+      m_bank_error_q = done && apb_req.pwrite && apb_req.paddr == AddrBankCmd && apb_rsp.pslverr;
+      m_live_prev_q = m_live_q;
+      m_live_q = link_live;
+      m_time++;
+    end
+  end
+
   // APB master and register model
+  kz_mbox_status_t                 status_at_done;
+  net_mask_t                       live_at_done;
+  kz_drain_status_t [NumBanks-1:0] drain_at_done;
+  logic        [ 5:0] throttle_gap_model;
+  logic               report_enable_model;
+  logic        [11:0] report_dest_model;
+  int                 mbox_sends;
+  int                 mbox_refusals;
   logic        enable_model;
   logic [11:0] self_model;
   logic [ 4:0] radix_model      [3];
@@ -313,6 +604,9 @@ module tb_regs;
     rdata = apb_rsp.prdata;
     error = apb_rsp.pslverr;
     done_cycle = cycle;
+    status_at_done = mbox_status;
+    live_at_done = link_live;
+    drain_at_done = drain;
     // A transfer that follows at once overrides the idle values in this same time step
     @(negedge clk);
     drive_idle();
@@ -352,8 +646,11 @@ module tb_regs;
     op = CfgBankCmd;
     counter = -1;
     unique case (address)
-      AddrId, AddrCtrl, AddrNode, AddrRadix, AddrThreshold, AddrHopBudget, AddrBankStatus,
-      AddrTableAddr, AddrBitmapAddr, AddrLinkStatus: ;
+      AddrId, AddrCtrl, AddrNode, AddrRadix, AddrThreshold, AddrHopBudget, AddrThrottleGap,
+      AddrFaultReport, AddrBankStatus, AddrDrain0, AddrDrain1, AddrTableAddr, AddrBitmapAddr,
+      AddrLinkStatus, AddrMboxData0, AddrMboxData1, AddrMboxData2, AddrMboxCmd, AddrMboxStatus,
+      12'h064, 12'h068, 12'h06C, AddrMboxRx3, AddrMboxPop, AddrEventStatus, AddrEventData,
+      AddrIrqStatus, AddrIrqEnable: ;
       AddrBankCmd: begin
         reconfig = write;
         op = CfgBankCmd;
@@ -417,7 +714,15 @@ module tb_regs;
     expect_error = !mapped || (reconfig && last_response.error) ||
                    (write && address == AddrRadix &&
                     !(legal_radix(wdata[4:0]) && legal_radix(wdata[12:8]) &&
-                      legal_radix(wdata[20:16])));
+                      legal_radix(wdata[20:16]))) ||
+                   (write && address == AddrMboxCmd &&
+                    (status_at_done.tx_busy || !enable_model ||
+                     (wdata[16] && !(wdata[14:12] inside {[3'd1 : 3'd6]})))) ||
+                   (write && address == AddrMboxPop && !status_at_done.rx_valid);
+    if (write && address == AddrMboxCmd) begin
+      if (expect_error) mbox_refusals++;
+      else mbox_sends++;
+    end
     if (error != expect_error)
       fail($sformatf("%s %h: PSLVERR %0b, expected %0b", write ? "write" : "read", address, error,
                      expect_error));
@@ -436,8 +741,30 @@ module tb_regs;
         end
         AddrThreshold: expected[11:0] = threshold_model;
         AddrHopBudget: expected[7:0] = hop_budget_model;
+        AddrThrottleGap: expected[5:0] = throttle_gap_model;
+        AddrFaultReport: begin
+          expected[11:0] = report_dest_model;
+          expected[16] = report_enable_model;
+        end
         AddrBankCmd: expected = '0;
         AddrBankStatus: expected = bank_status();
+        AddrDrain0: expected = drain_at_done[0];
+        AddrDrain1: expected = drain_at_done[1];
+        AddrMboxData0: expected = mbox_data_model[0];
+        AddrMboxData1: expected = mbox_data_model[1];
+        AddrMboxData2: expected[15:0] = mbox_data_model[2][15:0];
+        AddrMboxCmd, AddrMboxPop: expected = '0;
+        AddrMboxStatus: begin
+          expected[0] = status_at_done.tx_busy;
+          expected[11:8] = status_at_done.rx_count;
+          expected[16] = status_at_done.rx_valid;
+        end
+        12'h064, 12'h068, 12'h06C, AddrMboxRx3:
+        expected = status_at_done.rx_valid ?
+            status_at_done.rx_data[32*((int'(address) - int'(AddrMboxRx0)) / 4)+:32] : '0;
+        // Checked cycle by cycle by the event model
+        AddrEventStatus, AddrEventData, AddrIrqStatus: expected = rdata;
+        AddrIrqEnable: expected[2:0] = m_irq_enable;
         AddrTableAddr: begin
           expected[11:0] = table_index_model;
           expected[16] = table_bank_model;
@@ -447,7 +774,7 @@ module tb_regs;
         AddrBitmapData: expected = last_response.data;
         AddrLinkStatus: begin
           expected[5:0] = link_up;
-          expected[13:8] = link_live;
+          expected[13:8] = live_at_done;
         end
         default: expected = 32'(counter_at(counter, done_cycle));
       endcase
@@ -464,6 +791,14 @@ module tb_regs;
         AddrRadix: radix_model = '{wdata[4:0], wdata[12:8], wdata[20:16]};
         AddrThreshold: threshold_model = wdata[11:0];
         AddrHopBudget: hop_budget_model = wdata[7:0];
+        AddrThrottleGap: throttle_gap_model = wdata[5:0];
+        AddrFaultReport: begin
+          report_dest_model = wdata[11:0];
+          report_enable_model = wdata[16];
+        end
+        AddrMboxData0: mbox_data_model[0] = wdata;
+        AddrMboxData1: mbox_data_model[1] = wdata;
+        AddrMboxData2: mbox_data_model[2] = {16'h0, wdata[15:0]};
         AddrTableAddr: begin
           table_index_model = wdata[11:0];
           table_bank_model = wdata[16];
@@ -485,6 +820,9 @@ module tb_regs;
     if (node_cfg.radix_z != radix_model[2]) fail("node_cfg_o.radix_z");
     if (node_cfg.threshold != threshold_model) fail("node_cfg_o.threshold");
     if (node_cfg.hop_budget != hop_budget_model) fail("node_cfg_o.hop_budget");
+    if (node_cfg.throttle_gap != throttle_gap_model) fail("node_cfg_o.throttle_gap");
+    if (node_cfg.report_enable != report_enable_model) fail("node_cfg_o.report_enable");
+    if (node_cfg.report_dest != report_dest_model) fail("node_cfg_o.report_dest");
   endtask
 
   task automatic write_reg(input logic [11:0] address, input logic [31:0] wdata);
@@ -514,6 +852,11 @@ module tb_regs;
     radix_model = '{5'd16, 5'd16, 5'd16};
     threshold_model = 12'd128;
     hop_budget_model = 8'd64;
+    throttle_gap_model = '0;
+    report_enable_model = 1'b0;
+    report_dest_model = '0;
+    foreach (mbox_data_model[w]) mbox_data_model[w] = '0;
+    send_expected.delete();
     table_index_model = '0;
     table_bank_model = 1'b0;
     bitmap_word_model = '0;
@@ -524,7 +867,284 @@ module tb_regs;
   endtask
 
   task automatic read_all();
-    for (int a = 0; a <= 12'h098; a += 4) read_reg(12'(a));
+    for (int a = 0; a <= int'(AddrLast); a += 4) read_reg(12'(a));
+  endtask
+
+  // Directed cases drive the event inputs themselves
+  task automatic quiet_events();
+    @(negedge clk);
+    hold_events = 1'b1;
+    port_events = '0;
+    out_events = '0;
+    local_events = '0;
+  endtask
+
+  task automatic release_events();
+    @(negedge clk);
+    hold_events = 1'b0;
+  endtask
+
+  // Reads EVENT_DATA until the FIFO is empty, then clears overflow and the error
+  task automatic empty_event_fifo();
+    repeat (8) @(negedge clk);
+    while (m_fifo.size() != 0 || m_pending_any()) read_reg(AddrEventData);
+    write_reg(AddrEventStatus, 32'h100);
+    write_reg(AddrIrqStatus, 32'h7);
+  endtask
+
+  function automatic logic m_pending_any();
+    foreach (m_pending[k]) if (m_pending[k] != '0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Reads one entry and checks its kind and port against the documented order
+  task automatic expect_entry(input int kind, input int port, output logic [15:0] stamp);
+    read_reg(AddrEventData);
+    if (last_event_read[3:0] != 4'(kind) || last_event_read[11:8] != 4'(port))
+      fail($sformatf("event entry %h, expected kind %0d port %0d", last_event_read, kind, port));
+    stamp = last_event_read[31:16];
+  endtask
+
+  // A clearing write keeps the events a read in the same cycle would not show yet
+  task automatic clear_versus_event();
+    logic [31:0] rdata;
+    logic        error;
+    quiet_events();
+    repeat (6) @(negedge clk);
+    for (int k = 0; k <= 5; k++) begin
+      for (int c = 0; c < NumCounters; c++) begin
+        int lead;
+        lead = k;
+        @(negedge clk);
+        fork
+          begin
+            // Pulse in cycle w - k, w being the access phase of the write below
+            repeat (5 - lead) @(negedge clk);
+            case (c)
+              CntDeadDest: port_events[2].dead_dest = 1'b1;
+              CntBadInject: local_events.bad_inject = 1'b1;
+              CntPoison: local_events.poison_drop = 1'b1;
+              CntRecoverBlocked: port_events[6].recover_blocked = 1'b1;
+              CntRecoverHops: port_events[0].recover_hops = 1'b1;
+              CntEject: port_events[1].eject = 1'b1;
+              CntLinkError: port_events[5].link_error = 1'b1;
+              CntTruncate: port_events[3].truncate = 1'b1;
+              CntDrain: out_events[4].drain_packet = 1'b1;
+              CntDrainFlit: out_events[0].drain_flit = 1'b1;
+              CntTimeout: port_events[2].eject_timeout = 1'b1;
+              CntReinject: local_events.reinject = 1'b1;
+              default: ;
+            endcase
+            @(negedge clk);
+            port_events = '0;
+            out_events = '0;
+            local_events = '0;
+          end
+          begin
+            int saved;
+            saved = idle_percent;
+            idle_percent = 0;
+            repeat (4) @(negedge clk);
+            write_reg(AddrCounter + 12'(4 * c), $urandom());
+            idle_percent = saved;
+          end
+        join
+        repeat (4) @(negedge clk);
+        access(1'b0, AddrCounter + 12'(4 * c), 32'h0, rdata, error);
+        // The mailbox counter has no directed pulse
+        if (c != CntMailbox && rdata != ((k <= 2) ? 32'd1 : 32'd0))
+          fail($sformatf("counter %0d with an event %0d cycles before its clear reads %0d", c, k,
+                         rdata));
+      end
+    end
+    release_events();
+  endtask
+
+  // Several kinds and ports in one cycle, merging, then a full FIFO
+  task automatic event_fifo_directed();
+    logic [15:0] stamp;
+    logic [15:0] first_stamp;
+    logic [15:0] previous;
+    logic [31:0] rdata;
+    logic        error;
+    int          arrival;
+    arrival = arrival_percent;
+    arrival_percent = 0;
+    quiet_events();
+    while (mbox_status.rx_valid) write_reg(AddrMboxPop, 32'h0);
+    empty_event_fifo();
+    if (m_fifo.size() != 0) fail("event FIFO not empty before the directed case");
+
+    // One cycle with eight kinds on several ports
+    @(negedge clk);
+    port_events[3].link_error = 1'b1;
+    port_events[1].dead_dest = 1'b1;
+    local_events.dead_dest = 1'b1;
+    local_events.bad_inject = 1'b1;
+    port_events[5].truncate = 1'b1;
+    out_events[2].drain_packet = 1'b1;
+    port_events[4].recover_hops = 1'b1;
+    port_events[6].eject_timeout = 1'b1;
+    port_events[0].eject = 1'b1;
+    @(negedge clk);
+    port_events = '0;
+    local_events = '0;
+    out_events = '0;
+    // The same link error again while the first one waits: merged
+    port_events[3].link_error = 1'b1;
+    @(negedge clk);
+    port_events = '0;
+    repeat (20) @(negedge clk);
+    access(1'b0, AddrEventStatus, 32'h0, rdata, error);
+    if (rdata != 32'd9) fail($sformatf("EVENT_STATUS %h after one busy cycle, expected 9", rdata));
+    expect_entry(3, 0, first_stamp);
+    expect_entry(3, 1, stamp);
+    if (stamp != first_stamp) fail("entries of one cycle with different stamps");
+    expect_entry(4, 5, stamp);
+    expect_entry(5, 2, stamp);
+    expect_entry(6, 0, stamp);
+    expect_entry(8, 4, stamp);
+    expect_entry(9, 0, stamp);
+    expect_entry(9, 6, stamp);
+    expect_entry(12, 3, stamp);
+    if (stamp != first_stamp) fail("entries of one cycle with different stamps");
+    access(1'b0, AddrEventData, 32'h0, rdata, error);
+    if (rdata != 0) fail("EVENT_DATA of an empty FIFO is not 0");
+
+    // Twenty events one cycle apart into sixteen entries
+    write_reg(AddrIrqEnable, 32'h4);
+    for (int i = 0; i < 20; i++) begin
+      @(negedge clk);
+      port_events[i % NumPorts].link_error = 1'b1;
+      @(negedge clk);
+      port_events = '0;
+    end
+    repeat (10) @(negedge clk);
+    if (irq !== 1'b1) fail("no interrupt for the error cause");
+    access(1'b0, AddrEventStatus, 32'h0, rdata, error);
+    if (rdata != 32'h110) fail($sformatf("EVENT_STATUS %h with a full FIFO, expected 110", rdata));
+    for (int i = 0; i < EventDepth; i++) begin
+      expect_entry(12, i % NumPorts, stamp);
+      if (i > 0 && stamp != previous + 16'd2) fail("stamps of the full FIFO not two cycles apart");
+      previous = stamp;
+    end
+    access(1'b0, AddrEventStatus, 32'h0, rdata, error);
+    if (rdata != 32'h100) fail($sformatf("EVENT_STATUS %h after reading all, expected 100", rdata));
+    write_reg(AddrEventStatus, 32'hFFFF_FEFF);
+    access(1'b0, AddrEventStatus, 32'h0, rdata, error);
+    if (rdata != 32'h100) fail("overflow cleared by a write without bit 8");
+    write_reg(AddrEventStatus, 32'h100);
+    access(1'b0, AddrEventStatus, 32'h0, rdata, error);
+    if (rdata != 32'h0) fail("overflow not cleared");
+    access(1'b0, AddrIrqStatus, 32'h0, rdata, error);
+    if (rdata != 32'h4) fail($sformatf("IRQ_STATUS %h, expected the error cause", rdata));
+    write_reg(AddrIrqStatus, 32'h3);
+    access(1'b0, AddrIrqStatus, 32'h0, rdata, error);
+    if (rdata != 32'h4) fail("error cause cleared without bit 2");
+    write_reg(AddrIrqStatus, 32'h4);
+    repeat (2) @(negedge clk);
+    if (irq !== 1'b0) fail("interrupt stays after the error cause is cleared");
+
+    // Link edges and a bank command error
+    @(negedge clk);
+    link_live = 6'b000101;
+    @(negedge clk);
+    link_live = 6'b000100;
+    foreach (bank_model[b]) bank_model[b] = '0;
+    write_expect(AddrBankCmd, 32'h0000_0002, 1'b1);
+    repeat (10) @(negedge clk);
+    while (m_fifo.size() != 0) read_reg(AddrEventData);
+    write_reg(AddrIrqStatus, 32'h4);
+    arrival_percent = arrival;
+    release_events();
+  endtask
+
+  // Interrupt causes one at a time
+  task automatic irq_directed();
+    logic [31:0] rdata;
+    logic        error;
+    int          arrival;
+    arrival = arrival_percent;
+    arrival_percent = 0;
+    quiet_events();
+    empty_event_fifo();
+    while (mbox_status.rx_valid) write_reg(AddrMboxPop, 32'h0);
+    write_reg(AddrIrqEnable, 32'h0);
+    @(negedge clk);
+    local_events.poison_drop = 1'b1;
+    @(negedge clk);
+    local_events = '0;
+    repeat (8) @(negedge clk);
+    if (irq !== 1'b0) fail("interrupt with every cause disabled");
+    write_reg(AddrIrqEnable, 32'h1);
+    repeat (2) @(negedge clk);
+    if (irq !== 1'b1) fail("no interrupt for a waiting event");
+    write_reg(AddrIrqStatus, 32'h1);
+    repeat (2) @(negedge clk);
+    if (irq !== 1'b1) fail("event cause cleared by a write");
+    read_reg(AddrEventData);
+    repeat (2) @(negedge clk);
+    if (irq !== 1'b0) fail("interrupt after the FIFO emptied");
+    write_reg(AddrIrqEnable, 32'h2);
+    arrival_percent = 100;
+    repeat (3) @(negedge clk);
+    arrival_percent = 0;
+    repeat (2) @(negedge clk);
+    if (irq !== 1'b1) fail("no interrupt for a mailbox message");
+    while (mbox_status.rx_valid) write_reg(AddrMboxPop, 32'h0);
+    repeat (2) @(negedge clk);
+    if (irq !== 1'b0) fail("interrupt after the mailbox emptied");
+    write_reg(AddrIrqEnable, 32'h7);
+    access(1'b0, AddrIrqEnable, 32'h0, rdata, error);
+    if (rdata != 32'h7) fail("IRQ_ENABLE does not read back");
+    write_reg(AddrIrqEnable, 32'h0);
+    arrival_percent = arrival;
+    release_events();
+  endtask
+
+  // Mailbox commands: refusals, pulses and their fields
+  task automatic mailbox_directed();
+    int arrival;
+    int idle;
+    arrival = arrival_percent;
+    arrival_percent = 0;
+    idle = idle_percent;
+    idle_percent = 0;
+    write_reg(AddrMboxData0, 32'h0123_4567);
+    write_reg(AddrMboxData1, 32'h89AB_CDEF);
+    write_reg(AddrMboxData2, 32'hFFFF_5A5A);
+    write_expect(AddrCtrl, 32'h0, 1'b0);
+    write_expect(AddrMboxCmd, 32'h0000_0123, 1'b1);
+    write_expect(AddrCtrl, 32'h1, 1'b0);
+    repeat (12) @(negedge clk);
+    write_expect(AddrMboxCmd, 32'h0001_0123, 1'b1);
+    write_expect(AddrMboxCmd, 32'h0001_7123, 1'b1);
+    write_expect(AddrMboxCmd, 32'h0001_3123, 1'b0);
+    write_expect(AddrMboxCmd, 32'h0000_0456, 1'b1);
+    repeat (2) @(negedge clk);
+    while (mbox_status.tx_busy) @(negedge clk);
+    write_expect(AddrMboxCmd, 32'h0000_7FFF, 1'b0);
+    repeat (10) @(negedge clk);
+    for (int port = 1; port <= 6; port++) begin
+      repeat (2) @(negedge clk);
+      while (mbox_status.tx_busy) @(negedge clk);
+      write_expect(AddrMboxCmd, 32'h0001_0000 | (port << 12) | $urandom_range(4095), 1'b0);
+    end
+    repeat (10) @(negedge clk);
+    while (mbox_status.rx_valid) write_reg(AddrMboxPop, 32'h0);
+    write_expect(AddrMboxPop, 32'h0, 1'b1);
+    arrival_percent = 100;
+    repeat (6) @(negedge clk);
+    arrival_percent = 0;
+    for (int i = 0; i < Cfg.MailboxDepth; i++) begin
+      for (int w = 0; w < 4; w++) read_reg(AddrMboxRx0 + 12'(4 * w));
+      read_reg(AddrMboxStatus);
+      write_expect(AddrMboxPop, $urandom(), 1'b0);
+    end
+    write_expect(AddrMboxPop, 32'h0, 1'b1);
+    for (int w = 0; w < 4; w++) read_reg(AddrMboxRx0 + 12'(4 * w));
+    arrival_percent = arrival;
+    idle_percent = idle;
   endtask
 
   // Sequence
@@ -557,6 +1177,8 @@ module tb_regs;
     delay_max = 4;
     idle_percent = 30;
     event_percent = 10;
+    hold_events = 1'b0;
+    arrival_percent = 10;
     link_up = '0;
     link_live = '0;
     out_events = '0;
@@ -667,7 +1289,7 @@ module tb_regs;
           2: read_reg(AddrBitmapData);
           3: write_reg(AddrBitmapData, $urandom());
           4: write_reg(AddrBankCmd, $urandom());
-          default: read_reg(12'(4 * $urandom_range(38)));
+          default: read_reg(12'(4 * $urandom_range(int'(AddrLast) / 4)));
         endcase
       end
     end
@@ -699,10 +1321,11 @@ module tb_regs;
     repeat (6) @(negedge clk);
     for (int c = 0; c < NumCounters; c++) void'(counter_at(c, cycle + 10));
     preset = '{32'h7FFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FF00, 32'hFFFF_FFFE, 32'hFFFF_FFF0,
-               32'hFFFF_FFFA, 32'hFFFF_FFC0};
-    force dut.count_q = preset;
+               32'hFFFF_FFFA, 32'hFFFF_FFC0, 32'hFFFF_FFFD, 32'hFFFF_FFF8, 32'hFFFF_FFE0,
+               32'hFFFF_FF80, 32'hFFFF_FFFF, 32'hFFFF_FFFC};
+    force dut.u_counters.count_q = preset;
     @(negedge clk);
-    release dut.count_q;
+    release dut.u_counters.count_q;
     foreach (counter_model[c]) counter_model[c] = longint'(preset[c]);
     event_percent = 100;
     for (int i = 0; i < 60; i++) read_reg(AddrCounter + 12'(4 * (i % NumCounters)));
@@ -767,12 +1390,24 @@ module tb_regs;
     check_outputs();
     read_all();
 
-    // Random traffic over the whole map
+    // Directed cases of the counters, the event FIFO, the interrupt and the mailbox
+    write_reg(AddrCtrl, 32'h1);
+    clear_versus_event();
+    event_fifo_directed();
+    irq_directed();
+    mailbox_directed();
+
+    // Random traffic over the whole map, with every interrupt cause enabled
+    write_reg(AddrIrqEnable, 32'h7);
+    event_percent = 2;
     idle_percent = 20;
     for (int i = 0; i < 3000; i++) begin
       logic [11:0] address;
-      address = ($urandom_range(9) == 0) ? 12'($urandom()) : 12'(4 * $urandom_range(38));
-      if (address == AddrCtrl || address == AddrRadix || coin()) read_reg(address);
+      address = ($urandom_range(9) == 0) ? 12'($urandom()) :
+                12'(4 * $urandom_range(int'(AddrLast) / 4));
+      if ($urandom_range(4) == 0) read_reg(AddrEventData);
+      else if ($urandom_range(15) == 0) write_reg(AddrMboxCmd, $urandom());
+      else if (address == AddrCtrl || address == AddrRadix || coin()) read_reg(address);
       else write_reg(address, $urandom());
     end
 
@@ -781,6 +1416,14 @@ module tb_regs;
     $display("%0d accesses, %0d with wait states, %0d with PSLVERR, %0d controller requests",
              accesses, waited_accesses, error_responses, request_count);
     $display("%0d reads of a saturated counter", saturated_reads);
+    $display("%0d event entries, %0d dropped, %0d read; %0d sends, %0d refused, %0d pops",
+             entries_pushed, entries_dropped, event_reads, sends_seen, mbox_refusals, pops_seen);
+    $display("%0d cycles with irq_o high", irq_high_cycles);
+    if (entries_pushed < 500 || entries_dropped < 100 || event_reads < 200)
+      fail("too few event entries, drops or reads");
+    if (sends_seen < 20 || mbox_refusals < 20 || pops_seen < 20)
+      fail("too few mailbox sends, refusals or pops");
+    if (irq_high_cycles < 1000) fail("irq_o rarely high");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
