@@ -1,11 +1,10 @@
 // Event FIFO
 //
-// Events arrive as one port mask per kind and cycle. Each kind has a pending
-// register with a port mask and the stamp of its oldest waiting event, and one
-// entry per cycle leaves it for the FIFO, lowest kind first and lowest port
-// within a kind. An event that finds its own kind and port already waiting is
-// merged into that entry. An entry that meets a full FIFO is dropped and sets
-// the sticky overflow flag.
+// Events arrive as one port mask per kind and cycle, into a pending register per
+// kind that also keeps the stamp of its oldest waiting event. One entry per cycle
+// moves to the FIFO, lowest kind first and lowest port within a kind, and an event
+// whose kind and port already wait is merged into that entry. An entry that meets
+// a full FIFO is dropped and sets the sticky overflow flag.
 module kz_event_fifo
   import kz_pkg::*;
 #(

@@ -1,12 +1,11 @@
 // APB4 registers
 //
-// The address is decoded in the setup phase into registered selects and an
-// error flag, which the access phase uses to write. Plain registers answer in
-// the first access cycle. Table, bitmap and bank accesses are sent to the
-// reconfiguration controller as a one-cycle request and held with wait states
-// until its done pulse, which also gives the read data and the error. Event
-// pulses are registered once and feed the saturating counters and the event
-// FIFO. Mailbox commands leave as registered one-cycle pulses.
+// The address is decoded in the setup phase into registered selects, and plain
+// registers answer in the first access cycle. Table, bitmap and bank accesses go
+// to the reconfiguration controller as a one-cycle request and wait for its done
+// pulse, which brings the read data and the error. Event pulses are registered
+// once for the saturating counters and the event FIFO, and mailbox commands leave
+// as registered one-cycle pulses.
 module kz_regs
   import kz_pkg::*;
 #(
