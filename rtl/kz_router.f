@@ -19,5 +19,7 @@ ${KZ_ROOT}/rtl/xbar/kz_output_port.sv
 ${KZ_ROOT}/rtl/local/kz_local_ingress.sv
 ${KZ_ROOT}/rtl/local/kz_local_egress.sv
 ${KZ_ROOT}/rtl/local/kz_local_if.sv
+${KZ_ROOT}/rtl/regs/kz_counters.sv
+${KZ_ROOT}/rtl/regs/kz_event_fifo.sv
 ${KZ_ROOT}/rtl/regs/kz_regs.sv
 ${KZ_ROOT}/rtl/top/kz_router.sv
