@@ -7,7 +7,9 @@
 // the writes. A flit written into a lane with nothing else to show is presented
 // the next cycle from a copy of its framing instead. A granted flit leaves the
 // FIFO in the next cycle, and a packet routed for discard is dropped one flit per
-// cycle instead and never shown.
+// cycle instead and never shown. When the sender's side drops, the open packet
+// is closed with a poisoned tail: the last buffered flit is marked as one if it
+// has not been granted, and otherwise a tail without a slot is shown behind it.
 module kz_input_lane
   import kz_pkg::*;
 #(
@@ -28,9 +30,14 @@ module kz_input_lane
   input  epoch_t                       write_epoch_i,
   input  logic                         write_at_self_i,
   input  logic                         write_over_budget_i,
+  input  logic                         write_neighbour_i,
+  input  port_index_t                  write_nbr_port_i,
   output logic                         head_accept_o,
   output logic         [ PtrWidth-1:0] head_packet_o,
   output logic                         error_o,
+  // Receive side dropped last cycle
+  input  logic                         close_i,
+  output logic                         truncate_o,
   // Credit return
   input  logic                         tx_live_i,
   output logic                         credit_o,
@@ -39,8 +46,18 @@ module kz_input_lane
   output kz_header_t                   read_header_o,
   output logic                         read_at_self_o,
   output logic                         read_over_budget_o,
+  output logic                         read_bound_o,
+  output logic                         read_bank_o,
   output logic         [ PtrWidth-1:0] front_packet_o,
-  output node_t                        front_dest_o,
+  output kz_header_t                   front_header_o,
+  output logic                         front_at_self_o,
+  output logic                         front_over_budget_o,
+  output logic                         front_bound_o,
+  output logic                         front_bank_o,
+  input  logic                         bind_valid_i,
+  input  logic         [ PtrWidth-1:0] bind_packet_i,
+  input  logic                         bind_bound_i,
+  input  logic                         bind_bank_i,
   input  logic                         compute_valid_i,
   input  logic         [ PtrWidth-1:0] compute_packet_i,
   input  kz_route_t                    compute_route_i,
@@ -48,6 +65,8 @@ module kz_input_lane
   input  logic         [ PtrWidth-1:0] response_packet_i,
   input  kz_route_t                    response_route_i,
   input  logic                         recover_i,
+  input  logic                         reroute_i,
+  input  logic                         timeout_i,
   // Allocator and crossbar
   output kz_vc_front_t                 front_o,
   input  logic                         grant_i,
@@ -55,7 +74,10 @@ module kz_input_lane
   output logic                         pop_head_o,
   output logic                         pop_tail_o,
   output logic                         pop_poison_o,
-  output logic         [DataWidth-1:0] pop_data_o
+  output logic         [DataWidth-1:0] pop_data_o,
+  // A bound packet's tail leaves
+  output logic                         leave_o,
+  output logic                         leave_bank_o
 );
 
   localparam int unsigned CountWidth = $clog2(Depth + 1);
@@ -73,11 +95,13 @@ module kz_input_lane
   // Only the fields that route compute reads are kept, with the port's self and
   // hop budget compares in place of the hop count
   typedef struct packed {
-    node_t  dest;
-    logic   phase;
-    epoch_t epoch;
-    logic   at_self;
-    logic   over_budget;
+    node_t       dest;
+    logic        phase;
+    epoch_t      epoch;
+    logic        at_self;
+    logic        over_budget;
+    logic        neighbour;
+    port_index_t nbr_port;
   } packet_header_t;
 
   typedef struct packed {
@@ -87,6 +111,10 @@ module kz_input_lane
 
   function automatic ptr_t next_ptr(input ptr_t ptr);
     return (ptr == ptr_t'(Depth - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  function automatic ptr_t previous_ptr(input ptr_t ptr);
+    return (ptr == '0) ? ptr_t'(Depth - 1) : ptr - 1'b1;
   endfunction
 
   // Widened so that a one-slot lane does not compare against its own range
@@ -101,6 +129,7 @@ module kz_input_lane
   logic                       fifo_full;
   count_t                     fifo_count;
   framing_t       [Depth-1:0] framing_q;
+  logic           [Depth-1:0] cut_q;
   ptr_t                       write_ptr_q;
   ptr_t                       front_ptr_q;
   count_t                     ungranted_q;
@@ -110,6 +139,8 @@ module kz_input_lane
   kz_route_t      [Depth-1:0] route_q;
   logic           [Depth-1:0] routed_q;
   logic           [Depth-1:0] complete_q;
+  logic           [Depth-1:0] bound_q;
+  logic           [Depth-1:0] bank_q;
   ptr_t                       packet_write_q;
   ptr_t                       front_packet_q;
   ptr_t                       last_packet_q;
@@ -120,6 +151,13 @@ module kz_input_lane
   kz_vc_front_t               front_q;
   logic                       front_complete_q;
   logic                       grant_q;
+  logic                       synth_q;
+  logic                       grant_synth_q;
+  logic                       pop_head_q;
+  logic                       pop_tail_q;
+  logic                       pop_cut_q;
+  logic                       pop_leave_q;
+  logic                       pop_bank_q;
 
   // Last cycle's write, as the front sees it
   logic                       head_written_q;
@@ -183,12 +221,13 @@ module kz_input_lane
 
   assign front_o = current_front;
 
-  // Grant and drop
+  // Grant and drop. The synthesized tail has no slot, so it pops nothing.
   logic drop;
-  logic pop;
+  logic fifo_pop;
 
-  assign drop = !grant_q && (ungranted_q != '0) && front_q.routed && front_q.route.discard;
-  assign pop = grant_q || drop;
+  assign drop = !grant_q && (synth_q || (ungranted_q != '0)) && front_q.routed &&
+                front_q.route.discard;
+  assign fifo_pop = (grant_q && !grant_synth_q) || (drop && !synth_q);
 
   // FIFO
   assign write_slot = '{
@@ -206,18 +245,44 @@ module kz_input_lane
     .rst_ni (rst_ni),
     .push_i (accept),
     .wdata_i(write_slot),
-    .pop_i  (pop),
+    .pop_i  (fifo_pop),
     .rdata_o(pop_slot),
     .empty_o(fifo_empty),
     .full_o (fifo_full),
     .count_o(fifo_count)
   );
 
+  // Framing of the popped flit comes from the front it was granted from, so a
+  // marked or synthesized tail leaves as a poisoned tail
   assign pop_o = grant_q;
-  assign pop_head_o = pop_slot.head;
-  assign pop_tail_o = pop_slot.tail;
-  assign pop_poison_o = pop_slot.poison;
-  assign pop_data_o = pop_slot.data;
+  assign pop_head_o = pop_head_q;
+  assign pop_tail_o = pop_tail_q;
+  assign pop_poison_o = pop_slot.poison || pop_cut_q;
+  assign pop_data_o = grant_synth_q ? '0 : pop_slot.data;
+
+  // Closing the open packet. The last written flit is still buffered unless
+  // every flit of the lane has been granted. It is marked as the tail, except
+  // when it is the front flit and leaves in this cycle as a body flit, and then
+  // a tail is synthesized behind it, as it is for an empty lane.
+  logic closing;
+  logic front_is_last;
+  logic following_is_last;
+  logic close_empty;
+  logic close_one;
+  logic close_mark;
+  logic synth_set;
+  ptr_t last_ptr;
+
+  assign closing = close_i && open_q;
+  assign front_is_last = !synth_q && (ungranted_q == count_t'(1));
+  assign following_is_last = synth_q ? (ungranted_q == count_t'(1)) :
+      (CountWidth + 1)'(ungranted_q) == (CountWidth + 1)'(2);
+  assign close_empty = closing && (ungranted_q == '0);
+  assign close_one = closing && front_is_last;
+  assign close_mark = closing && (ungranted_q != '0) && !(front_is_last && (grant_i || drop));
+  assign synth_set = close_empty || (close_one && (grant_i || drop));
+  assign last_ptr = previous_ptr(write_ptr_q);
+  assign truncate_o = closing;
 
   // Pointers and counts with the front flit staying and leaving. A dropped flit
   // leaves early in the cycle, so the grant, which arrives late, only picks
@@ -238,12 +303,12 @@ module kz_input_lane
   count_t packets_advance;
   count_t packets_idle;
 
-  assign front_ptr_advance = next_ptr(front_ptr_q);
+  assign front_ptr_advance = synth_q ? front_ptr_q : next_ptr(front_ptr_q);
   assign front_ptr_idle = drop ? front_ptr_advance : front_ptr_q;
   assign ungranted_up = ungranted_q + 1'b1;
   assign ungranted_down = ungranted_q - 1'b1;
   assign ungranted_hold = accept ? ungranted_up : ungranted_q;
-  assign ungranted_advance = accept ? ungranted_q : ungranted_down;
+  assign ungranted_advance = synth_q ? ungranted_hold : accept ? ungranted_q : ungranted_down;
   assign ungranted_idle = drop ? ungranted_advance : ungranted_hold;
 
   // A packet leaves with its tail
@@ -260,21 +325,52 @@ module kz_input_lane
   // Flit pointers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      framing_q   <= '0;
-      write_ptr_q <= '0;
-      front_ptr_q <= '0;
-      ungranted_q <= '0;
-      grant_q     <= 1'b0;
+      framing_q     <= '0;
+      cut_q         <= '0;
+      write_ptr_q   <= '0;
+      front_ptr_q   <= '0;
+      ungranted_q   <= '0;
+      grant_q       <= 1'b0;
+      synth_q       <= 1'b0;
+      grant_synth_q <= 1'b0;
+      pop_head_q    <= 1'b0;
+      pop_tail_q    <= 1'b0;
+      pop_cut_q     <= 1'b0;
+      pop_leave_q   <= 1'b0;
+      pop_bank_q    <= 1'b0;
     end else begin
       if (accept) begin
         framing_q[write_ptr_q] <= '{head: write_head_i, tail: write_tail_i};
+        cut_q[write_ptr_q] <= 1'b0;
         write_ptr_q <= next_ptr(write_ptr_q);
+      end
+      if (close_mark) begin
+        framing_q[last_ptr].tail <= 1'b1;
+        cut_q[last_ptr] <= 1'b1;
       end
       front_ptr_q <= grant_i ? front_ptr_advance : front_ptr_idle;
       ungranted_q <= grant_i ? ungranted_advance : ungranted_idle;
       grant_q <= grant_i;
+      if (synth_set) begin
+        synth_q <= 1'b1;
+      end else if (grant_i || drop) begin
+        synth_q <= 1'b0;
+      end
+      grant_synth_q <= grant_i && synth_q;
+      if (grant_i) begin
+        pop_head_q  <= current_front.head;
+        pop_tail_q  <= current_front.tail;
+        pop_cut_q   <= synth_q || cut_q[front_ptr_q];
+        pop_leave_q <= current_front.tail && front_q.route.bound;
+        pop_bank_q  <= front_q.route.bank;
+      end
     end
   end
+
+  // Resident count release as a bound packet's tail leaves
+  assign leave_o = (grant_q && pop_leave_q) ||
+                   (drop && current_framing.tail && front_q.route.bound);
+  assign leave_bank_o = grant_q ? pop_bank_q : front_q.route.bank;
 
   // Packet ring
   logic body_tail_accept;
@@ -297,6 +393,8 @@ module kz_input_lane
       packet_count_q <= grant_i ? packets_advance : packets_idle;
       if (accept) begin
         open_q <= !write_tail_i;
+      end else if (closing) begin
+        open_q <= 1'b0;
       end
     end
   end
@@ -309,9 +407,25 @@ module kz_input_lane
           phase: write_phase_i,
           epoch: write_epoch_i,
           at_self: write_at_self_i,
-          over_budget: write_over_budget_i
+          over_budget: write_over_budget_i,
+          neighbour: write_neighbour_i,
+          nbr_port: write_nbr_port_i
       };
     end
+  end
+
+  // Route given up for the timeout: ejected to port 0, still counted in its bank
+  kz_route_t timeout_route;
+
+  always_comb begin
+    timeout_route             = '0;
+    timeout_route.ports       = port_mask_t'(1) << PortLocal;
+    timeout_route.lane        = front_q.route.lane;
+    timeout_route.eject       = 1'b1;
+    timeout_route.eject_cause = EjectTimeout;
+    timeout_route.to_local    = 1'b1;
+    timeout_route.bound       = front_q.route.bound;
+    timeout_route.bank        = front_q.route.bank;
   end
 
   // Route state per packet
@@ -320,40 +434,70 @@ module kz_input_lane
       route_q    <= '0;
       routed_q   <= '0;
       complete_q <= '0;
+      bound_q    <= '0;
+      bank_q     <= '0;
     end else begin
       for (int unsigned i = 0; i < Depth; i++) begin
         if (head_accept && packet_write_q == ptr_t'(i)) begin
           routed_q[i]   <= 1'b0;
           complete_q[i] <= write_tail_i;
+          bound_q[i]    <= 1'b0;
         end
         if (body_tail_accept && last_packet_q == ptr_t'(i)) begin
           complete_q[i] <= 1'b1;
         end
+        if (closing && last_packet_q == ptr_t'(i)) begin
+          complete_q[i] <= 1'b1;
+        end
+        if (bind_valid_i && bind_packet_i == ptr_t'(i)) begin
+          bound_q[i] <= bind_bound_i;
+          bank_q[i]  <= bind_bank_i;
+        end
         if (compute_valid_i && compute_packet_i == ptr_t'(i)) begin
           route_q[i]  <= compute_route_i;
           routed_q[i] <= 1'b1;
+          bound_q[i]  <= compute_route_i.bound;
+          bank_q[i]   <= compute_route_i.bank;
         end
         if (response_valid_i && response_packet_i == ptr_t'(i)) begin
           route_q[i]  <= response_route_i;
           routed_q[i] <= 1'b1;
+          bound_q[i]  <= response_route_i.bound;
+          bank_q[i]   <= response_route_i.bank;
         end
-        if (recover_i && front_packet_q == ptr_t'(i)) begin
+        if ((recover_i || reroute_i) && front_packet_q == ptr_t'(i)) begin
           routed_q[i] <= 1'b0;
+        end
+        if (timeout_i && front_packet_q == ptr_t'(i)) begin
+          route_q[i] <= timeout_route;
         end
       end
     end
   end
 
   always_comb begin
-    read_header_o       = '0;
-    read_header_o.dest  = header_q[read_packet_i].dest;
-    read_header_o.phase = header_q[read_packet_i].phase;
-    read_header_o.epoch = header_q[read_packet_i].epoch;
+    read_header_o           = '0;
+    read_header_o.dest      = header_q[read_packet_i].dest;
+    read_header_o.phase     = header_q[read_packet_i].phase;
+    read_header_o.epoch     = header_q[read_packet_i].epoch;
+    read_header_o.neighbour = header_q[read_packet_i].neighbour;
+    read_header_o.nbr_port  = header_q[read_packet_i].nbr_port;
+    front_header_o           = '0;
+    front_header_o.dest      = header_q[front_packet_q].dest;
+    front_header_o.phase     = header_q[front_packet_q].phase;
+    front_header_o.epoch     = header_q[front_packet_q].epoch;
+    front_header_o.neighbour = header_q[front_packet_q].neighbour;
+    front_header_o.nbr_port  = header_q[front_packet_q].nbr_port;
   end
   assign read_at_self_o = header_q[read_packet_i].at_self;
   assign read_over_budget_o = header_q[read_packet_i].over_budget;
+  assign read_bound_o = bound_q[read_packet_i];
+  assign read_bank_o = bank_q[read_packet_i];
   assign front_packet_o = front_packet_q;
-  assign front_dest_o   = header_q[front_packet_q].dest;
+  assign front_at_self_o = header_q[front_packet_q].at_self;
+  assign front_over_budget_o = header_q[front_packet_q].over_budget;
+  assign front_bound_o = bound_q[front_packet_q];
+  assign front_bank_o = bank_q[front_packet_q];
 
   // Route state of a packet as the front will see it next cycle
   typedef struct packed {
@@ -382,9 +526,10 @@ module kz_input_lane
     return present && head && !(packet.routed && packet.route.discard) && !packet.complete;
   endfunction
 
-  // Current packet, with this cycle's route writes
+  // Current packet, with this cycle's route writes and close
   packet_view_t hold_packet;
   packet_view_t recover_packet;
+  packet_view_t timeout_packet;
 
   always_comb begin
     hold_packet = '{routed: front_q.routed, route: front_q.route, complete: current_complete};
@@ -395,11 +540,16 @@ module kz_input_lane
       hold_packet.route  = response_route_i;
       hold_packet.routed = 1'b1;
     end
+    if (closing && last_packet_q == front_packet_q) begin
+      hold_packet.complete = 1'b1;
+    end
     recover_packet = hold_packet;
     recover_packet.routed = 1'b0;
+    timeout_packet = hold_packet;
+    timeout_packet.route = timeout_route;
   end
 
-  // Following packet, with this cycle's route writes
+  // Following packet, with this cycle's route writes and close
   packet_view_t following_packet;
 
   always_comb begin
@@ -417,26 +567,41 @@ module kz_input_lane
         following_packet.route  = response_route_i;
         following_packet.routed = 1'b1;
       end
+      if (closing && last_packet_q == next_packet) begin
+        following_packet.complete = 1'b1;
+      end
     end
   end
 
   // Front without a flit leaving, after a recovery and with a flit leaving.
-  // This cycle's write is left out and shown from its copy next cycle.
+  // This cycle's write is left out and shown from its copy next cycle. Behind a
+  // synthesized tail the next flit is the FIFO's front.
   logic         hold_present;
   logic         advance_present;
+  framing_t     hold_framing;
   framing_t     following_framing;
   packet_view_t advance_packet;
   kz_vc_front_t hold_front;
   kz_vc_front_t recover_front;
+  kz_vc_front_t timeout_front;
   kz_vc_front_t advance_front;
+  kz_vc_front_t synth_front;
 
-  assign hold_present = ungranted_q != '0;
-  assign advance_present = several(ungranted_q);
-  assign following_framing = framing_q[next_ptr(front_ptr_q)];
+  assign hold_present = synth_q || (ungranted_q != '0);
+  assign advance_present = synth_q ? (ungranted_q != '0) : several(ungranted_q);
+  assign hold_framing = '{head: current_framing.head, tail: current_framing.tail || close_one};
+  always_comb begin
+    following_framing = framing_q[front_ptr_advance];
+    if (closing && following_is_last) begin
+      following_framing.tail = 1'b1;
+    end
+  end
   assign advance_packet = current_framing.tail ? following_packet : hold_packet;
-  assign hold_front = front_view(hold_present, current_framing, hold_packet);
-  assign recover_front = front_view(hold_present, current_framing, recover_packet);
+  assign hold_front = front_view(hold_present, hold_framing, hold_packet);
+  assign recover_front = front_view(hold_present, hold_framing, recover_packet);
+  assign timeout_front = front_view(hold_present, hold_framing, timeout_packet);
   assign advance_front = front_view(advance_present, following_framing, advance_packet);
+  assign synth_front = front_view(1'b1, '{head: 1'b0, tail: 1'b1}, hold_packet);
 
   // Where this cycle's write lands: shown as the front flit, or a body tail that
   // completes the front packet
@@ -459,7 +624,10 @@ module kz_input_lane
 
   front_state_t hold_state;
   front_state_t recover_state;
+  front_state_t timeout_state;
   front_state_t advance_state;
+  front_state_t synth_state;
+  front_state_t leave_state;
   front_state_t idle_state;
   front_state_t next_state;
 
@@ -481,6 +649,15 @@ module kz_input_lane
           tail_unblocks: hold_tail_to_front &&
               waits_for_tail(hold_present, current_framing.head, recover_packet)
       };
+  assign timeout_state = '{
+          front: timeout_front,
+          complete: timeout_packet.complete,
+          show_write: !hold_present,
+          show_body: !hold_present,
+          tail_to_front: hold_tail_to_front,
+          tail_unblocks: hold_tail_to_front &&
+              waits_for_tail(hold_present, current_framing.head, timeout_packet)
+      };
   assign advance_state = '{
           front: advance_front,
           complete: advance_packet.complete,
@@ -490,10 +667,22 @@ module kz_input_lane
           tail_unblocks: advance_tail_to_front &&
               waits_for_tail(advance_present, following_framing.head, advance_packet)
       };
+  // Writes are blocked in the closing cycle, so the write copies do not matter
+  assign synth_state = '{
+          front: synth_front,
+          complete: 1'b1,
+          show_write: 1'b0,
+          show_body: 1'b0,
+          tail_to_front: 1'b0,
+          tail_unblocks: 1'b0
+      };
 
-  // The grant and the recovery arrive late and only pick between prepared states
-  assign idle_state = drop ? advance_state : hold_state;
-  assign next_state = grant_i ? advance_state : recover_i ? recover_state : idle_state;
+  // The grant, recovery, reroute and timeout arrive late and only pick between
+  // prepared states
+  assign leave_state = close_one ? synth_state : advance_state;
+  assign idle_state = drop ? leave_state : close_empty ? synth_state : hold_state;
+  assign next_state = grant_i ? leave_state : (recover_i || reroute_i) ? recover_state :
+      timeout_i ? timeout_state : idle_state;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -523,8 +712,8 @@ module kz_input_lane
   logic   [CountWidth:0] pending_sum;
   count_t                free_slots;
 
-  assign free_slots = count_t'(Depth) - (fifo_count + count_t'(accept) - count_t'(pop));
-  assign pending_sum = {1'b0, pending_q} + (CountWidth + 1)'(pop) +
+  assign free_slots = count_t'(Depth) - (fifo_count + count_t'(accept) - count_t'(fifo_pop));
+  assign pending_sum = {1'b0, pending_q} + (CountWidth + 1)'(fifo_pop) +
                        (CountWidth + 1)'(error_credit) - (CountWidth + 1)'(credit_o);
   assign credit_o = tx_live_i && (pending_q != '0);
 
@@ -548,21 +737,22 @@ module kz_input_lane
 `ifndef SYNTHESIS
   // verilog_format: off
   a_ungranted_in_fifo : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fifo_count == ungranted_q + count_t'(grant_q));
+    fifo_count == ungranted_q + count_t'(grant_q && !grant_synth_q));
   a_pop_not_empty : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pop |-> !fifo_empty);
+    fifo_pop |-> !fifo_empty);
   a_packet_count : assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(packet_count_q) <= Depth);
   a_grant_legal : assert property (@(posedge clk_i) disable iff (!rst_ni)
     grant_i |-> front_o.valid && (!front_o.head || front_o.routed));
   a_drop_not_granted : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    drop |-> !grant_i && !recover_i);
+    drop |-> !grant_i && !recover_i && !reroute_i && !timeout_i);
   a_recover_legal : assert property (@(posedge clk_i) disable iff (!rst_ni)
     recover_i |-> front_o.valid && front_o.head && front_o.routed && !grant_i);
   a_pop_is_granted_flit : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    grant_q |-> pop_slot.head == $past(front_o.head) && pop_slot.tail == $past(front_o.tail));
+    grant_q && !grant_synth_q |-> pop_slot.head == pop_head_q &&
+                                  (pop_slot.tail == pop_tail_q || pop_cut_q));
   a_framing_copy : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (ungranted_q != '0) |-> current_framing == framing_q[front_ptr_q]);
+    !synth_q && (ungranted_q != '0) |-> current_framing == framing_q[front_ptr_q]);
   a_write_shown_alone : assert property (@(posedge clk_i) disable iff (!rst_ni)
     show_write_q |-> !front_q.valid);
   a_new_head_unrouted : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -577,6 +767,8 @@ module kz_input_lane
     (packet_count_q != '0) |-> front_q.routed == routed_q[front_packet_q]);
   a_front_complete_copy : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (packet_count_q != '0) |-> current_complete == complete_q[front_packet_q]);
+  a_front_route_copy : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (packet_count_q != '0) && front_q.routed |-> front_q.route == route_q[front_packet_q]);
   a_discard_hidden : assert property (@(posedge clk_i) disable iff (!rst_ni)
     front_o.valid |-> !(front_o.routed && front_o.route.discard));
   // Holds while the sender keeps to its credits
@@ -590,6 +782,29 @@ module kz_input_lane
     a_wait_for_tail : assert property (@(posedge clk_i) disable iff (!rst_ni)
       front_o.valid && front_o.head |-> current_complete);
   end
+  // Closing and the synthesized tail
+  a_close_no_write : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    close_i |-> !write_i);
+  a_close_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    truncate_o |=> !open_q && !truncate_o);
+  a_one_synth : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    synth_set |-> !synth_q);
+  a_synth_front : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    synth_q |-> front_q.routed && !front_q.head && front_q.tail && !show_write_q);
+  a_synth_pop : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grant_synth_q |-> pop_tail_q && !pop_head_q && pop_cut_q);
+  a_synth_waits_for_nothing : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    synth_q |-> !open_q || (ungranted_q != '0));
+  // Reroute and timeout of a routed front head
+  a_reroute_legal : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    reroute_i |-> front_o.valid && front_o.head && front_o.routed && !grant_i && !recover_i);
+  a_timeout_legal : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    timeout_i |-> front_o.valid && front_o.head && front_o.routed && !grant_i && !recover_i &&
+                  !reroute_i);
+  a_leave_is_tail : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    leave_o |-> (grant_q && pop_tail_q) || (drop && current_framing.tail));
+  a_bind_unrouted : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bind_valid_i |-> !routed_q[bind_packet_i] || compute_valid_i);
   // verilog_format: on
 `endif
 

@@ -1,9 +1,11 @@
 // One input port with a model of its link partner, allocator and lookup
 //
 // The environment plays the upstream output port (credits, flits), the allocator
-// (grants from front_o, recovery) and the lookup pipeline (grants and responses),
-// and checks the port against a model of its specified behaviour. The model keeps
-// the flits the port must hold per lane and the route each packet must show.
+// (grants from front_o, recovery, reroute and timeout), the lookup pipeline
+// (grants and responses) and the bank state, and checks the port against a model
+// of its specified behaviour. The model keeps the flits the port must hold per
+// lane, the route each packet must show and the resident count changes of each
+// cycle.
 module tb_input_port_env
   import kz_pkg::*;
 #(
@@ -27,6 +29,8 @@ module tb_input_port_env
     EventRecoverBlocked,
     EventRecoverHops,
     EventEject,
+    EventEjectTimeout,
+    EventTruncate,
     NumEvents
   } event_e;
 
@@ -36,7 +40,10 @@ module tb_input_port_env
     RouteDetour,
     RouteEscape,
     RouteHops,
-    RouteBlocked
+    RouteBlocked,
+    RouteMailbox,
+    RouteNeighbour,
+    RouteStranded
   } route_kind_e;
 
   typedef enum int unsigned {
@@ -48,6 +55,7 @@ module tb_input_port_env
   // A flit the port holds
   typedef struct {
     int unsigned          packet;
+    bit                   synth;
     bit                   head;
     bit                   tail;
     bit                   poison;
@@ -70,6 +78,13 @@ module tb_input_port_env
     hops_t       hops;
     bit          phase;
     epoch_t      epoch;
+    bit          neighbour;
+    port_index_t nbr_port;
+    bit          bindable;
+    bit          bound;
+    bit          bank;
+    bit          rerouted;
+    bit          truncated;
     route_kind_e kind;
     bit          lookup;
     bit          stored;
@@ -92,6 +107,10 @@ module tb_input_port_env
     lane_e       lane;
     kz_route_t   route;
     cause_e      cause;
+    bit          detour;
+    bit          escape_lane;
+    bit          bound;
+    bit          bank;
   } answer_t;
 
   // Port under test
@@ -108,6 +127,11 @@ module tb_input_port_env
   kz_vc_front_t    [NumLanes-1:0] front;
   logic            [NumLanes-1:0] grant;
   logic            [NumLanes-1:0] recover;
+  logic            [NumLanes-1:0] reroute;
+  logic            [NumLanes-1:0] timeout;
+  kz_bank_t        [NumBanks-1:0] bank;
+  net_mask_t                      link_live;
+  kz_resident_delta_t             count;
   kz_flit_t                       xbar;
   kz_port_events_t                events;
 
@@ -123,17 +147,17 @@ module tb_input_port_env
     .tx_live_i   (tx_live),
     .node_cfg_i  (node_cfg),
     .region_i    (region),
-    .bank_i      ('0),
-    .link_live_i ('1),
+    .bank_i      (bank),
+    .link_live_i (link_live),
     .lookup_req_o(lookup_req),
     .lookup_gnt_i(lookup_gnt),
     .lookup_rsp_i(lookup_rsp),
     .front_o     (front),
     .grant_i     (grant),
     .recover_i   (recover),
-    .reroute_i   ('0),
-    .timeout_i   ('0),
-    .count_o     (),
+    .reroute_i   (reroute),
+    .timeout_i   (timeout),
+    .count_o     (count),
     .xbar_flit_o (xbar),
     .events_o    (events)
   );
@@ -162,6 +186,40 @@ module tb_input_port_env
   int unsigned lookup_idle;
   int unsigned errors;
   int unsigned marker_z;
+
+  // Bank state and live links as driven, and changes planned for later cycles.
+  // Both change only at the start of a partner cycle, so the model and the port
+  // see them in the same cycles.
+  typedef struct {
+    longint   at;
+    kz_bank_t value[NumBanks];
+  } bank_plan_t;
+
+  bank_plan_t  bank_plans      [$];
+  net_mask_t   live_next;
+  bit          drop_request;
+  longint      close_cycle;
+  bit          bind_valid;
+  int unsigned bind_id;
+  int unsigned retry_list      [$];
+  bit          retry_new;
+  int unsigned retry_id;
+  int unsigned empty_percent;
+  int unsigned reroute_set     [$];
+  int unsigned expect_inc      [NumBanks];
+  int unsigned expect_dec      [NumBanks];
+  int          resident        [NumBanks];
+  longint      count_cycles;
+  int unsigned truncate_flits;
+  int unsigned synth_flits;
+  int unsigned marked_flits;
+  int unsigned reroute_count;
+  int unsigned timeout_count;
+  int unsigned bound_heads;
+  int unsigned dec_seen;
+  int unsigned reroute_percent;
+  int unsigned timeout_percent;
+  int unsigned neighbour_percent;
 
   // Policies of the partners, in percent per cycle
   int unsigned grant_percent;
@@ -227,7 +285,9 @@ module tb_input_port_env
   // Fields of a computed route that the specification fixes
   function automatic bit computed_match(input kz_route_t seen, input kz_route_t expected);
     return seen.ports == expected.ports && seen.lane == expected.lane &&
-           seen.to_local == expected.to_local && !seen.discard && !seen.eject;
+           seen.to_local == expected.to_local && !seen.discard && seen.eject == expected.eject &&
+           seen.eject_cause == expected.eject_cause && seen.bound == expected.bound &&
+           (!seen.bound || seen.bank == expected.bank);
   endfunction
 
   // Link partner queue
@@ -254,8 +314,43 @@ module tb_input_port_env
     header.hops = hops;
     header.phase = phase;
     header.epoch = epoch;
+    header.neighbour = 1'b0;
     data[HeaderWidth-1:0] = header;
     return data;
+  endfunction
+
+  function automatic logic [DataWidth-1:0] control_data(input node_t dest, input bit neighbour,
+                                                        input port_index_t nbr_port,
+                                                        input epoch_t epoch);
+    logic       [DataWidth-1:0] data;
+    kz_header_t                 header;
+    data = head_data(dest, 0, 0, epoch);
+    header = kz_header_t'(data[HeaderWidth-1:0]);
+    header.control = 1'b1;
+    header.neighbour = neighbour;
+    header.nbr_port = nbr_port;
+    data[HeaderWidth-1:0] = header;
+    return data;
+  endfunction
+
+  task automatic queue_control(input node_t dest, input bit neighbour, input port_index_t nbr_port,
+                               input epoch_t epoch, input int unsigned gap);
+    queue_flit(LaneControl, 1'b1, 1'b1, control_data(dest, neighbour, nbr_port, epoch), 1'b0, gap);
+  endtask
+
+  // Live bank whose epoch matches, the current one should two match
+  function automatic bit bank_of(input epoch_t epoch, output bit which);
+    bit match[NumBanks];
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      match[b] = bank[b].state != BankFree && bank[b].epoch == epoch;
+    end
+    which = match[1] && (!match[0] || bank[1].state == BankCurrent);
+    return match[0] || match[1];
+  endfunction
+
+  function automatic bit current_of(output bit which);
+    which = bank[1].state == BankCurrent;
+    return bank[0].state == BankCurrent || bank[1].state == BankCurrent;
   endfunction
 
   task automatic queue_packet(input lane_e lane, input int unsigned length, input node_t dest,
@@ -267,10 +362,13 @@ module tb_input_port_env
     end
   endtask
 
-  // Expected route compute for a new head
-  task automatic classify(input int unsigned id);
-    packet_t p;
-    p = packets[id];
+  // Expected route compute for a head, with the live links of now. A head routed
+  // again after a reroute waits in reroute_set for its lookup instead of the
+  // arrival-order queue.
+  function automatic packet_t classified(input packet_t head);
+    packet_t   p;
+    net_mask_t live_minimal;
+    p = head;
     p.route = '0;
     p.lookup = 1'b1;
     if (p.dest == node_cfg.self) begin
@@ -279,24 +377,87 @@ module tb_input_port_env
       p.route.ports = 7'b000_0001;
       p.route.lane = p.lane;
       p.route.to_local = 1'b1;
-    end else if (p.lane != LaneAdaptive) begin
+    end else if (p.lane == LaneControl && !LocalPort && (p.neighbour || !Cfg.ControlRelay)) begin
+      p.kind = RouteMailbox;
+      p.lookup = 1'b0;
+      p.route.ports = 7'b000_0001;
+      p.route.lane = LaneControl;
+      p.route.to_local = 1'b1;
+    end else if (p.lane == LaneControl && LocalPort && p.neighbour) begin
+      p.kind = RouteNeighbour;
+      p.lookup = 1'b0;
+      p.route.lane = LaneControl;
+      if (p.nbr_port >= 1 && p.nbr_port <= 6 && link_live[p.nbr_port-1]) begin
+        p.route.ports = 7'(1) << p.nbr_port;
+      end else begin
+        p.route.ports = 7'b000_0001;
+        p.route.to_local = 1'b1;
+        p.route.eject = 1'b1;
+        p.route.eject_cause = EjectLostPath;
+      end
+    end else if (p.lane != LaneAdaptive || p.bound) begin
       p.kind = RouteEscape;
     end else if (node_cfg.hop_budget != 0 && p.hops >= node_cfg.hop_budget) begin
       p.kind = RouteHops;
     end else if (Cfg.DetourTable && region) begin
       p.kind = RouteDetour;
     end else begin
-      p.kind = RouteMinimal;
-      p.lookup = 1'b0;
-      p.route.ports = {kz_tb_common_pkg::minimal_ports(node_cfg.self, p.dest,
-          32'(node_cfg.radix_x), 32'(node_cfg.radix_y), 32'(node_cfg.radix_z)), 1'b0};
-      p.route.lane = LaneAdaptive;
+      live_minimal = kz_tb_common_pkg::minimal_ports(node_cfg.self, p.dest,
+          32'(node_cfg.radix_x), 32'(node_cfg.radix_y), 32'(node_cfg.radix_z)) & link_live;
+      if (live_minimal == '0) begin
+        p.kind = RouteStranded;
+      end else begin
+        p.kind = RouteMinimal;
+        p.lookup = 1'b0;
+        p.route.ports = {live_minimal, 1'b0};
+        p.route.lane = LaneAdaptive;
+      end
+    end
+    return p;
+  endfunction
+
+  function automatic void classify(input int unsigned id);
+    packet_t p;
+    p = classified(packets[id]);
+    if (p.kind == RouteNeighbour && p.route.eject) begin
+      expected_events[EventEject]++;
     end
     packets[id] = p;
     if (p.lookup) begin
-      lookup_order.push_back(id);
+      if (p.rerouted) begin
+        reroute_set.push_back(id);
+      end else begin
+        lookup_order.push_back(id);
+      end
     end
-  endtask
+  endfunction
+
+  // Lookup kind, lane and fields a head's request must carry
+  function automatic lookup_kind_e request_kind(input packet_t p);
+    case (p.kind)
+      RouteDetour: return LookupDetour;
+      RouteHops, RouteStranded, RouteBlocked: return LookupRecover;
+      default: return LookupEscape;
+    endcase
+  endfunction
+
+  // A rerouted head must not look like another waiting request, or the lookup
+  // partner could not tell which one the port asked for
+  function automatic bit request_unique(input packet_t p);
+    int unsigned others[$];
+    if (!p.lookup) begin
+      return 1'b1;
+    end
+    others = {lookup_order, reroute_set, retry_list};
+    foreach (others[n]) begin
+      packet_t o;
+      o = packets[others[n]];
+      if (o.lane == p.lane && o.dest == p.dest && request_kind(o) == request_kind(p)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
 
   // A flit reaching the port in this cycle
   task automatic receive(input lane_e lane, input send_t item, input int unsigned occupancy);
@@ -323,6 +484,13 @@ module tb_input_port_env
       p.hops = header.hops;
       p.phase = header.phase;
       p.epoch = header.epoch;
+      p.neighbour = header.neighbour;
+      p.nbr_port = header.nbr_port;
+      p.bindable = lane != LaneAdaptive && !(LocalPort && lane == LaneControl && p.neighbour);
+      p.bound = 1'b0;
+      p.bank = 1'b0;
+      p.rerouted = 1'b0;
+      p.truncated = 1'b0;
       p.kind = RouteMinimal;
       p.lookup = 1'b0;
       p.stored = 1'b0;
@@ -339,6 +507,8 @@ module tb_input_port_env
       packets[id] = p;
       classify(id);
       open_packet[lane] = id;
+      bind_valid = 1'b1;
+      bind_id = id;
     end else begin
       id = open_packet[lane];
     end
@@ -348,12 +518,21 @@ module tb_input_port_env
       packets[id].tail_arrival = cycle;
     end
     held.packet = id;
+    held.synth  = 1'b0;
     held.head   = item.head;
     held.tail   = item.tail;
     held.poison = item.poison;
     held.data   = item.data;
     waiting[lane].push_back(held);
   endtask
+
+  function automatic kz_route_t computed_route(input packet_t p);
+    kz_route_t route;
+    route = p.route;
+    route.bound = p.bound;
+    route.bank = p.bank;
+    return route;
+  endfunction
 
   // Front of each lane against the model
   task automatic check_front(input kz_vc_front_t seen[NumLanes]);
@@ -396,18 +575,12 @@ module tb_input_port_env
             fail($sformatf(
                  "lane %0d packet %0d route %p, expected %p", l, id, seen[l].route, p.route));
           end
-        end else if (!computed_match(seen[l].route, p.route)) begin
+        end else if (!computed_match(seen[l].route, computed_route(p))) begin
           fail($sformatf(
-               "lane %0d packet %0d route %p, expected ports %b lane %0d local %b",
-               l,
-               id,
-               seen[l].route,
-               p.route.ports,
-               p.route.lane,
-               p.route.to_local
-               ));
+               "lane %0d packet %0d route %p, expected %p", l, id, seen[l].route, computed_route(
+               p)));
         end
-        if (f.head && !p.lookup) begin
+        if (f.head && !p.lookup && !p.rerouted) begin
           // Heads are routed in arrival order, so no older lookup may still wait
           foreach (lookup_order[n]) begin
             if (packets[lookup_order[n]].arrival < p.arrival) begin
@@ -434,6 +607,15 @@ module tb_input_port_env
     end
   endtask
 
+  // A bound packet's tail leaves the port
+  function automatic void release_packet(input int unsigned id);
+    kz_route_t route;
+    route = packets[id].lookup ? packets[id].route : computed_route(packets[id]);
+    if (route.bound) begin
+      expect_dec[route.bank]++;
+    end
+  endfunction
+
   // Crossbar flit for last cycle's grant, returns the lane that popped or -1
   function automatic int check_xbar();
     int popped;
@@ -455,6 +637,7 @@ module tb_input_port_env
       end
       if (pending_flit.tail) begin
         packets[pending_flit.packet].last_out = cycle;
+        release_packet(pending_flit.packet);
       end
       out_log.push_back(cycle);
       pending_valid = 1'b0;
@@ -469,7 +652,11 @@ module tb_input_port_env
     for (int unsigned l = 0; l < NumLanes; l++) begin
       if (int'(l) != popped && waiting[l].size() != 0 && packets[waiting[l][0].packet].discard)
       begin
-        void'(waiting[l].pop_front());
+        held_t dropped;
+        dropped = waiting[l].pop_front();
+        if (dropped.tail) begin
+          release_packet(dropped.packet);
+        end
       end
     end
   endtask
@@ -498,24 +685,33 @@ module tb_input_port_env
     seen_events[EventRecoverBlocked] += 32'(events.recover_blocked);
     seen_events[EventRecoverHops] += 32'(events.recover_hops);
     seen_events[EventEject] += 32'(events.eject);
+    seen_events[EventEjectTimeout] += 32'(events.eject_timeout);
+    seen_events[EventTruncate] += 32'(events.truncate);
   endtask
 
-  // Lookup pipeline partner
-  function automatic kz_route_t lookup_route(input route_kind_e kind, input lane_e lane);
+  // Lookup pipeline partner. An escape request with no binding and a recovery
+  // with no current bank are ejected, as the lookup unit does.
+  function automatic kz_route_t lookup_route(input route_kind_e kind, input lane_e lane,
+                                             input bit bound, input bit has_current);
     kz_route_t route;
     route = '0;
     if (forced_routes.size() != 0) begin
       return forced_routes.pop_front();
     end
     if (kind == RouteDetour) begin
-      route.ports = {6'(random_word()), 1'b0};
+      route.ports = {6'(random_word() | (1 << random_below(6))), 1'b0};
+      if (chance(empty_percent)) begin
+        route.ports = '0;
+      end
       route.lane = LaneAdaptive;
       route.discard = chance(discard_percent);
       return route;
     end
-    if (chance(eject_percent)) begin
+    if (chance(eject_percent) || (kind == RouteEscape && !bound) ||
+        (kind != RouteEscape && !has_current)) begin
       route.ports = 7'b000_0001;
       route.eject = 1'b1;
+      route.eject_cause = EjectLostPath;
       route.to_local = 1'b1;
     end else begin
       route.ports = {6'(random_word() | (1 << random_below(6))), 1'b0};
@@ -525,19 +721,39 @@ module tb_input_port_env
     route.lane  = (kind == RouteEscape) ? lane : LaneEscape;
     route.stamp = 1'b1;
     route.bank  = 1'(random_word());
+    route.bound = 1'(random_word());
     route.epoch = epoch_t'(random_word());
     return route;
   endfunction
 
+  // The request a waiting head must make
+  function automatic bit request_matches(input packet_t p, input kz_lookup_req_t req);
+    lookup_kind_e kind;
+    bit           escape;
+    kind = request_kind(p);
+    escape = p.lane != LaneAdaptive;
+    if (req.kind != kind || req.lane != p.lane || req.dest != p.dest) begin
+      return 1'b0;
+    end
+    if (kind == LookupEscape) begin
+      return req.phase == (escape && p.phase) && req.epoch == (escape ? p.epoch : '0) &&
+             req.bound == p.bound && (!p.bound || req.bank == p.bank);
+    end
+    return 1'b1;
+  endfunction
+
   task automatic serve_lookup(output logic gnt);
     int unsigned  id;
+    int           pick;
     bit           known;
+    bit           from_set;
     cause_e       cause;
-    lookup_kind_e expected_kind;
+    bit           has_current;
+    bit           current;
     packet_t      p;
     gnt = 1'b0;
     if (lookup_req.valid !== 1'b1) begin
-      if (recovery_valid ||
+      if (recovery_valid || retry_list.size() != 0 || reroute_set.size() != 0 ||
           (lookup_order.size() != 0 && packets[lookup_order[0]].arrival < cycle)) begin
         lookup_idle++;
         if (lookup_idle == LookupWaitCycles) begin
@@ -550,64 +766,112 @@ module tb_input_port_env
     end
     lookup_idle = 0;
     known = 1'b0;
+    from_set = 1'b0;
+    pick = -1;
     cause = CauseNone;
-    if (recovery_valid && lookup_req.kind == LookupRecover && lookup_req.lane == LaneAdaptive &&
-        lookup_req.dest == packets[recovery_packet].dest) begin
+    if (recovery_valid) begin
       id = recovery_packet;
-      known = 1'b1;
-      cause = CauseBlocked;
-    end else if (lookup_order.size() != 0) begin
-      id = lookup_order[0];
-      p = packets[id];
-      known = 1'b1;
-      case (p.kind)
-        RouteDetour: expected_kind = LookupDetour;
-        RouteHops: expected_kind = LookupRecover;
-        default: expected_kind = LookupEscape;
-      endcase
-      cause = (p.kind == RouteHops) ? CauseHops : CauseNone;
-      if (p.arrival >= cycle || lookup_req.kind != expected_kind || lookup_req.lane != p.lane ||
-          lookup_req.dest != p.dest || (expected_kind == LookupEscape &&
-          (lookup_req.phase != p.phase || lookup_req.epoch != p.epoch))) begin
-        fail($sformatf(
-             "lookup request %p, expected packet %0d kind %s lane %0d dest %h",
-             lookup_req,
-             id,
-             expected_kind.name(),
-             p.lane,
-             p.dest
-             ));
-        known = 1'b0;
+      if (lookup_req.kind == LookupRecover && lookup_req.lane == LaneAdaptive &&
+          lookup_req.dest == packets[id].dest) begin
+        known = 1'b1;
+        cause = CauseBlocked;
+      end
+    end else if (retry_list.size() != 0) begin
+      id = retry_list[0];
+      if (lookup_req.kind == LookupRecover && lookup_req.lane == LaneAdaptive &&
+          lookup_req.dest == packets[id].dest) begin
+        known = 1'b1;
+        cause = CauseBlocked;
       end
     end else begin
-      fail($sformatf("lookup request %p with no head waiting", lookup_req));
+      foreach (reroute_set[n]) begin
+        if (request_matches(packets[reroute_set[n]], lookup_req)) begin
+          pick = n;
+        end
+      end
+      if (pick >= 0) begin
+        id = reroute_set[pick];
+        known = 1'b1;
+        from_set = 1'b1;
+      end else if (lookup_order.size() != 0) begin
+        id = lookup_order[0];
+        known = packets[id].arrival < cycle && request_matches(packets[id], lookup_req);
+      end
+      if (known) begin
+        p = packets[id];
+        cause = (p.kind == RouteHops) ? CauseHops :
+            (p.kind == RouteStranded || p.kind == RouteBlocked) ? CauseBlocked : CauseNone;
+      end
     end
-    if (!known || !chance(lookup_percent)) begin
+    if (!known) begin
+      fail($sformatf("lookup request %p matches no waiting head (recovery %b, retries %0d)",
+                     lookup_req, recovery_valid, retry_list.size()));
       return;
     end
+    if (!chance(lookup_percent)) begin
+      return;
+    end
+    p = packets[id];
     gnt = 1'b1;
     answer.valid = 1'b1;
     answer.packet = id;
     answer.lane = lookup_req.lane;
     answer.cause = cause;
-    answer.route = lookup_route(packets[id].kind, lookup_req.lane);
-    if (cause == CauseBlocked) begin
+    answer.detour = lookup_req.kind == LookupDetour;
+    answer.escape_lane = lookup_req.kind == LookupEscape && p.lane == LaneAdaptive;
+    has_current = current_of(current);
+    if (lookup_req.kind == LookupRecover) begin
+      answer.bound = has_current;
+      answer.bank = has_current && current;
+      if (has_current) begin
+        expect_inc[current]++;
+      end
+    end else begin
+      answer.bound = p.bound;
+      answer.bank = p.bound && p.bank;
+    end
+    answer.route = lookup_route((lookup_req.kind == LookupEscape) ? RouteEscape :
+                                (lookup_req.kind == LookupDetour) ? RouteDetour : RouteHops,
+                                lookup_req.lane, lookup_req.bound, has_current);
+    if (cause == CauseBlocked && recovery_valid) begin
       recovery_valid = 1'b0;
+    end else if (retry_list.size() != 0) begin
+      void'(retry_list.pop_front());
+    end else if (from_set) begin
+      reroute_set.delete(pick);
     end else begin
       void'(lookup_order.pop_front());
     end
   endtask
 
-  // Answer for last cycle's grant, stored by the port in this cycle
+  // Answer for last cycle's grant, stored by the port in this cycle. A detour
+  // with no live port is not stored, and the head asks for recovery next.
   task automatic apply_answer();
-    packets[answer.packet].route  = answer.route;
-    packets[answer.packet].stored = 1'b1;
-    packets[answer.packet].lookup = 1'b1;
-    if (answer.route.discard) begin
-      packets[answer.packet].discard = 1'b1;
+    kz_route_t route;
+    int unsigned id;
+    id = answer.packet;
+    route = answer.route;
+    if (answer.detour && route.ports == '0 && !route.discard && !route.eject) begin
+      packets[id].kind = RouteBlocked;
+      retry_new = 1'b1;
+      retry_id = id;
+      return;
+    end
+    route.bound = answer.bound;
+    route.bank = answer.bank;
+    if (answer.escape_lane) begin
+      route.lane = LaneEscape;
+    end
+    packets[id].route  = route;
+    packets[id].stored = 1'b1;
+    packets[id].lookup = 1'b1;
+    packets[id].bound  = answer.bound;
+    packets[id].bank   = answer.bank;
+    if (route.discard) begin
+      packets[id].discard = 1'b1;
       expected_events[EventDeadDest]++;
     end
-    if (answer.route.eject) begin
+    if (route.eject) begin
       expected_events[EventEject]++;
     end
     if (answer.cause == CauseHops) begin
@@ -618,14 +882,38 @@ module tb_input_port_env
     end
   endtask
 
-  // Allocator partner
+  // The allocator hands a routed front head back for route compute
+  function automatic bit reroute_head(input int unsigned id);
+    packet_t trial;
+    trial = packets[id];
+    trial.rerouted = 1'b1;
+    trial = classified(trial);
+    if (!request_unique(trial)) begin
+      return 1'b0;
+    end
+    packets[id].rerouted = 1'b1;
+    packets[id].seen_routed = 1'b0;
+    packets[id].stored = 1'b0;
+    packets[id].discard = 1'b0;
+    packets[id].unrouted_cycles = 0;
+    classify(id);
+    reroute_count++;
+    return 1'b1;
+  endfunction
+
+  // Allocator partner. A head already recovered onto the escape lane is not
+  // recovered again.
   task automatic allocate(input kz_vc_front_t seen[NumLanes], output logic [NumLanes-1:0] grants,
-                          output logic [NumLanes-1:0] recovers);
+                          output logic [NumLanes-1:0] recovers,
+                          output logic [NumLanes-1:0] reroutes,
+                          output logic [NumLanes-1:0] timeouts);
     int unsigned eligible[$];
     int unsigned lane;
     int unsigned id;
     grants   = '0;
     recovers = '0;
+    reroutes = '0;
+    timeouts = '0;
     for (int unsigned l = 0; l < NumLanes; l++) begin
       if (grants_on[l] && seen[l].valid === 1'b1 && (!seen[l].head || seen[l].routed) &&
           waiting[l].size() != 0) begin
@@ -641,9 +929,8 @@ module tb_input_port_env
     end
     if (!grants[LaneAdaptive] && !recovery_valid && seen[LaneAdaptive].valid === 1'b1 &&
         seen[LaneAdaptive].head && seen[LaneAdaptive].routed && !seen[LaneAdaptive].route.to_local &&
-        waiting[LaneAdaptive].size() != 0 && chance(
-            recover_percent
-        )) begin
+        seen[LaneAdaptive].route.lane == LaneAdaptive && waiting[LaneAdaptive].size() != 0 &&
+        chance(recover_percent)) begin
       id = waiting[LaneAdaptive][0].packet;
       if (32'(packets[id].dest.z) != marker_z) begin
         recovers[LaneAdaptive] = 1'b1;
@@ -652,6 +939,34 @@ module tb_input_port_env
         packets[id].stored = 1'b0;
         recovery_valid = 1'b1;
         recovery_packet = id;
+      end
+    end
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      if (!grants[l] && !recovers[l] && seen[l].valid === 1'b1 && seen[l].head &&
+          seen[l].routed && waiting[l].size() != 0) begin
+        id = waiting[l][0].packet;
+        if (chance(reroute_percent) && reroute_head(id)) begin
+          reroutes[l] = 1'b1;
+        end else if (l != LaneAdaptive && chance(timeout_percent)) begin
+          kz_route_t held;
+          held = packets[id].lookup ? packets[id].route : computed_route(packets[id]);
+          timeouts[l] = 1'b1;
+          timeout_count++;
+          packets[id].route.ports = 7'b000_0001;
+          packets[id].route.down = '0;
+          packets[id].route.discard = 1'b0;
+          packets[id].route.eject = 1'b1;
+          packets[id].route.eject_cause = EjectTimeout;
+          packets[id].route.to_local = 1'b1;
+          packets[id].route.stamp = 1'b0;
+          packets[id].route.epoch = '0;
+          packets[id].route.lane = held.lane;
+          packets[id].route.bound = held.bound;
+          packets[id].route.bank = held.bank;
+          packets[id].lookup = 1'b1;
+          packets[id].stored = 1'b1;
+          expected_events[EventEjectTimeout]++;
+        end
       end
     end
   endtask
@@ -688,6 +1003,80 @@ module tb_input_port_env
   endtask
 
   // Each cycle the partners check this cycle's outputs, then drive its inputs
+  // Planned bank changes, live links and a drop of the receive side take
+  // effect at the start of a partner cycle
+  task automatic apply_controls();
+    while (bank_plans.size() != 0 && bank_plans[0].at <= cycle) begin
+      bank_plan_t plan;
+      plan = bank_plans.pop_front();
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        bank[b] = plan.value[b];
+      end
+    end
+    link_live = live_next;
+    if (drop_request) begin
+      drop_request = 1'b0;
+      rx_live = 1'b0;
+      tx_live = 1'b0;
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        credits_up[l] = 0;
+      end
+      close_cycle = cycle + 1;
+    end
+  endtask
+
+  // A head written last cycle is bound now, from this cycle's bank state
+  task automatic bind_head();
+    bit which;
+    if (!bind_valid) begin
+      return;
+    end
+    bind_valid = 1'b0;
+    if (packets[bind_id].bindable && bank_of(packets[bind_id].epoch, which)) begin
+      packets[bind_id].bound = 1'b1;
+      packets[bind_id].bank = which;
+      expect_inc[which]++;
+      bound_heads++;
+    end
+  endtask
+
+  // The cycle after the drop every open packet gets its poisoned tail: the last
+  // buffered flit if it is still waiting, or a flit of its own
+  task automatic close_packets();
+    held_t tail;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      int unsigned id;
+      if (!open_valid[l]) begin
+        continue;
+      end
+      id = open_packet[l];
+      if (waiting[l].size() != 0) begin
+        if (waiting[l][$].packet != id || waiting[l][$].tail) begin
+          fail($sformatf("lane %0d: last waiting flit is not of open packet %0d", l, id));
+        end
+        waiting[l][$].tail = 1'b1;
+        waiting[l][$].poison = 1'b1;
+        marked_flits++;
+      end else begin
+        tail.packet = id;
+        tail.synth = 1'b1;
+        tail.head = 1'b0;
+        tail.tail = 1'b1;
+        tail.poison = 1'b1;
+        tail.data = '0;
+        waiting[l].push_back(tail);
+        synth_flits++;
+      end
+      packets[id].complete = 1'b1;
+      packets[id].truncated = 1'b1;
+      packets[id].tail_arrival = cycle;
+      open_valid[l] = 1'b0;
+      expected_events[EventTruncate]++;
+      truncate_flits++;
+    end
+  endtask
+
+  // Each cycle the partners check this cycle's outputs, then drive its inputs
   task automatic partners();
     kz_vc_front_t                  seen     [NumLanes];
     int unsigned                   occupancy[NumLanes];
@@ -695,11 +1084,23 @@ module tb_input_port_env
     kz_flit_t                      drive;
     logic           [NumLanes-1:0] grants;
     logic           [NumLanes-1:0] recovers;
+    logic           [NumLanes-1:0] reroutes;
+    logic           [NumLanes-1:0] timeouts;
     logic                          gnt;
     kz_lookup_rsp_t                response;
+    apply_controls();
+    #0.2;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      expect_inc[b] = 0;
+      expect_dec[b] = 0;
+    end
+    bind_head();
     for (int unsigned l = 0; l < NumLanes; l++) begin
       seen[l] = front[l];
-      occupancy[l] = waiting[l].size() + ((pending_valid && pending_lane == l) ? 1 : 0);
+      occupancy[l] = (pending_valid && pending_lane == l && !pending_flit.synth) ? 1 : 0;
+      for (int unsigned n = 0; n < waiting[l].size(); n++) begin
+        occupancy[l] += waiting[l][n].synth ? 0 : 1;
+      end
     end
     count_events();
     check_credits(occupancy);
@@ -716,12 +1117,21 @@ module tb_input_port_env
       answer.valid = 1'b0;
     end
     serve_lookup(gnt);
-    allocate(seen, grants, recovers);
+    if (retry_new) begin
+      retry_list.push_back(retry_id);
+      retry_new = 1'b0;
+    end
+    allocate(seen, grants, recovers, reroutes, timeouts);
+    if (cycle == close_cycle) begin
+      close_packets();
+    end
     send(occupancy, drive);
 
     flit = drive;
     grant = grants;
     recover = recovers;
+    reroute = reroutes;
+    timeout = timeouts;
     lookup_gnt = gnt;
     lookup_rsp = response;
     #1;
@@ -729,6 +1139,18 @@ module tb_input_port_env
       if (front[l] !== seen[l]) begin
         fail($sformatf("lane %0d front changed within the cycle", l));
       end
+    end
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      if (count.inc[b] !== DeltaWidth'(expect_inc[b]) ||
+          count.dec[b] !== DeltaWidth'(expect_dec[b])) begin
+        fail($sformatf("bank %0d count +%0d -%0d, expected +%0d -%0d", b, count.inc[b],
+                       count.dec[b], expect_inc[b], expect_dec[b]));
+      end
+      resident[b] += int'(count.inc[b]) - int'(count.dec[b]);
+      if (resident[b] < 0) begin
+        fail($sformatf("bank %0d resident count below zero", b));
+      end
+      dec_seen += 32'(count.dec[b]);
     end
     cycle++;
   endtask
@@ -759,7 +1181,8 @@ module tb_input_port_env
 
   function automatic bit busy();
     if (sending() || pending_valid || answer.valid || recovery_valid ||
-        lookup_order.size() != 0) begin
+        lookup_order.size() != 0 || retry_list.size() != 0 || reroute_set.size() != 0 ||
+        drop_request) begin
       return 1'b1;
     end
     for (int unsigned l = 0; l < NumLanes; l++) begin
@@ -797,6 +1220,8 @@ module tb_input_port_env
     grant_percent = 100;
     lookup_percent = 100;
     recover_percent = 0;
+    reroute_percent = 0;
+    timeout_percent = 0;
     send_percent = 100;
     for (int unsigned l = 0; l < NumLanes; l++) begin
       grants_on[l] = 1'b1;
@@ -831,15 +1256,25 @@ module tb_input_port_env
              "%s events %0d, expected %0d", kind.name(), seen_events[e], expected_events[e]));
       end
     end
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      if (resident[b] != 0) begin
+        fail($sformatf("bank %0d: %0d packets still counted after draining", b, resident[b]));
+      end
+    end
   endtask
 
   // Link state, as the link monitor moves it
   task automatic link_down();
-    rx_live = 1'b0;
-    tx_live = 1'b0;
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      credits_up[l] = 0;
+    if (rst_n !== 1'b1) begin
+      rx_live = 1'b0;
+      tx_live = 1'b0;
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        credits_up[l] = 0;
+      end
+      return;
     end
+    drop_request = 1'b1;
+    steps(3);
   endtask
 
   // With the allocator still granting, flits leave across the rise and only the
@@ -859,7 +1294,10 @@ module tb_input_port_env
     tx_live = 1'b1;
     steps(Cfg.AdaptiveDepth + 4);
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      occupancy[l] = waiting[l].size();
+      occupancy[l] = 0;
+      for (int unsigned n = 0; n < waiting[l].size(); n++) begin
+        occupancy[l] += waiting[l][n].synth ? 0 : 1;
+      end
       if (!keep_grants && credits_up[l] != lane_depth(l) - occupancy[l]) begin
         fail($sformatf(
              "lane %0d advertised %0d credits with %0d flits held", l, credits_up[l], occupancy[l]
@@ -901,9 +1339,21 @@ module tb_input_port_env
     packets.delete();
     lookup_order.delete();
     forced_routes.delete();
+    retry_list.delete();
+    reroute_set.delete();
+    bank_plans.delete();
     pending_valid  = 1'b0;
     answer.valid   = 1'b0;
     recovery_valid = 1'b0;
+    bind_valid     = 1'b0;
+    retry_new      = 1'b0;
+    drop_request   = 1'b0;
+    close_cycle    = -1;
+    reroute        = '0;
+    timeout        = '0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      resident[b] = 0;
+    end
     // Pulses registered before the reset are lost with it
     for (int unsigned e = 0; e < NumEvents; e++) begin
       expected_events[e] = seen_events[e];
@@ -1377,6 +1827,23 @@ module tb_input_port_env
     recover_percent = 0;
     discard_percent = 0;
     eject_percent   = 0;
+    reroute_percent = 0;
+    timeout_percent = 0;
+    neighbour_percent = 0;
+    empty_percent = 0;
+    retry_new = 1'b0;
+    reroute_count = 0;
+    timeout_count = 0;
+    truncate_flits = 0;
+    synth_flits = 0;
+    marked_flits = 0;
+    bound_heads = 0;
+    dec_seen = 0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      bank[b] = '{state: BankFree, epoch: '0, region: 1'b0};
+    end
+    link_live = '1;
+    live_next = '1;
     set_policy(100, 100, 100);
     configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
     reset_port();
