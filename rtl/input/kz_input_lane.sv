@@ -442,6 +442,7 @@ module kz_input_lane
           routed_q[i]   <= 1'b0;
           complete_q[i] <= write_tail_i;
           bound_q[i]    <= 1'b0;
+          bank_q[i]     <= 1'b0;
         end
         if (body_tail_accept && last_packet_q == ptr_t'(i)) begin
           complete_q[i] <= 1'b1;

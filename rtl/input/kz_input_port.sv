@@ -216,7 +216,7 @@ module kz_input_port
   end
 
   assign bind_bound = binding_q.valid && (|bank_match);
-  assign bind_bank = bank_match[1] && (!bank_match[0] || bank_current[1]);
+  assign bind_bank = binding_q.valid && bank_match[1] && (!bank_match[0] || bank_current[1]);
   assign current_valid = |bank_current;
   assign current_bank = bank_current[1];
 

@@ -218,6 +218,8 @@ module tb_input_port_env
   int unsigned bound_heads;
   int unsigned dec_seen;
   int unsigned reroute_percent;
+  bit          force_reroute   [NumLanes];
+  bit          force_timeout   [NumLanes];
   int unsigned timeout_percent;
   int unsigned neighbour_percent;
 
@@ -573,7 +575,8 @@ module tb_input_port_env
             fail($sformatf("lane %0d packet %0d routed before its lookup answer", l, id));
           end else if (seen[l].route !== p.route) begin
             fail($sformatf(
-                 "lane %0d packet %0d route %p, expected %p", l, id, seen[l].route, p.route));
+                 "lane %0d packet %0d route %p, expected %p (%s, rerouted %b, bound %b)", l, id,
+                 seen[l].route, p.route, p.kind.name(), p.rerouted, p.bound));
           end
         end else if (!computed_match(seen[l].route, computed_route(p))) begin
           fail($sformatf(
@@ -945,9 +948,10 @@ module tb_input_port_env
       if (!grants[l] && !recovers[l] && seen[l].valid === 1'b1 && seen[l].head &&
           seen[l].routed && waiting[l].size() != 0) begin
         id = waiting[l][0].packet;
-        if (chance(reroute_percent) && reroute_head(id)) begin
+        if ((force_reroute[l] || chance(reroute_percent)) && reroute_head(id)) begin
           reroutes[l] = 1'b1;
-        end else if (l != LaneAdaptive && chance(timeout_percent)) begin
+          force_reroute[l] = 1'b0;
+        end else if (l != LaneAdaptive && (force_timeout[l] || chance(timeout_percent))) begin
           kz_route_t held;
           held = packets[id].lookup ? packets[id].route : computed_route(packets[id]);
           timeouts[l] = 1'b1;
@@ -965,6 +969,7 @@ module tb_input_port_env
           packets[id].route.bank = held.bank;
           packets[id].lookup = 1'b1;
           packets[id].stored = 1'b1;
+          force_timeout[l] = 1'b0;
           expected_events[EventEjectTimeout]++;
         end
       end
@@ -1231,7 +1236,15 @@ module tb_input_port_env
       n++;
     end
     if (busy()) begin
-      fail("port did not drain");
+      fail($sformatf("port did not drain: waiting %0d %0d %0d, lookups %0d, reroutes %0d, retries %0d",
+                     waiting[0].size(), waiting[1].size(), waiting[2].size(), lookup_order.size(),
+                     reroute_set.size(), retry_list.size()));
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        if (waiting[l].size() != 0) begin
+          $display("lane %0d front %p, model %p, packet %p", l, front[l], waiting[l][0],
+                   packets[waiting[l][0].packet]);
+        end
+      end
     end
     steps(20);
     if (tx_live) begin
@@ -1347,6 +1360,10 @@ module tb_input_port_env
     recovery_valid = 1'b0;
     bind_valid     = 1'b0;
     retry_new      = 1'b0;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      force_reroute[l] = 1'b0;
+      force_timeout[l] = 1'b0;
+    end
     drop_request   = 1'b0;
     close_cycle    = -1;
     reroute        = '0;
@@ -1570,7 +1587,9 @@ module tb_input_port_env
     configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
     set_policy(100, 100, 100);
 
-    // Minimal head taken for recovery twice before it may leave
+    // Minimal head taken for recovery, then handed back for route compute,
+    // which reads the bank it was counted in
+    set_banks(bank_value(BankCurrent, 4'd0), bank_value(BankFree, 4'd0), 0);
     grants_on[LaneAdaptive] = 1'b0;
     id = next_packet;
     queue_packet(LaneAdaptive, 3, far, 0, 0, 0, 0);
@@ -1584,12 +1603,14 @@ module tb_input_port_env
     steps(1);
     recover_percent = 0;
     steps(4);
-    recover_percent = 100;
-    steps(1);
-    recover_percent = 0;
-    steps(4);
+    set_banks(bank_value(BankDraining, 4'd0), bank_value(BankCurrent, 4'd1), 0);
+    force_reroute[LaneAdaptive] = 1'b1;
+    steps(6);
     grants_on[LaneAdaptive] = 1'b1;
     drain();
+    if (!packets[id].bound || packets[id].bank != 1'b0) begin
+      fail("recovered head lost its bank when routed again");
+    end
     if (packets[id].route.lane != LaneEscape) begin
       fail("recovered head did not take the escape lane");
     end
@@ -1709,6 +1730,8 @@ module tb_input_port_env
   task automatic test_gapped_packets();
     node_t       far;
     int unsigned id;
+    discard_percent = 0;
+    eject_percent = 0;
     far = '{z: 4'd0, y: 4'd3, x: 4'd1};
     configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
     set_policy(100, 100, 100);
@@ -1753,10 +1776,15 @@ module tb_input_port_env
         hops   = node_cfg.hop_budget + hops_t'(random_below(3));
         dest.z = 4'(marker_z);
       end
+      if (lane == LaneControl) begin
+        queue_control(dest, chance(neighbour_percent), port_index_t'(random_word()),
+                      epoch_t'(random_below(4)), chance(20) ? random_below(4) : 0);
+        length = 0;
+      end
       for (int unsigned f = 0; f < length; f++) begin
         queue_flit(lane, f == 0, f == length - 1, (f == 0) ? head_data(
-                   dest, hops, 1'(random_word()), epoch_t'(random_word())) : random_data(), 1'b0,
-                   chance(20) ? random_below(4) : 0);
+                   dest, hops, 1'(random_word()), epoch_t'(random_below(4))) : random_data(),
+                   1'b0, chance(20) ? random_below(4) : 0);
         if (f == 0 && length > 1 && chance(error_percent)) begin
           queue_flit(lane, 1'b1, chance(50), head_data(dest, 0, 0, 0), 1'b0, 0);
         end
@@ -1796,6 +1824,510 @@ module tb_input_port_env
       n++;
     end
     drain();
+  endtask
+
+
+  // Bank state for a planned change
+  function automatic kz_bank_t bank_value(input bank_state_e state, input epoch_t epoch);
+    kz_bank_t value;
+    value.state = state;
+    value.epoch = epoch;
+    value.region = 1'b0;
+    return value;
+  endfunction
+
+  // Bank state from the partner cycle numbered at, or the next one when at is past
+  task automatic set_banks(input kz_bank_t bank0, input kz_bank_t bank1, input longint at);
+    bank_plan_t plan;
+    plan.at = (at < cycle) ? cycle : at;
+    plan.value[0] = bank0;
+    plan.value[1] = bank1;
+    bank_plans.push_back(plan);
+  endtask
+
+  task automatic grants_all(input bit on);
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      grants_on[l] = on;
+    end
+  endtask
+
+  // Live links change only while no head waits for route compute, so the model
+  // knows the links each head is routed with
+  task automatic set_links(input net_mask_t mask);
+    int unsigned send_was;
+    int unsigned reroute_was;
+    int unsigned n;
+    send_was = send_percent;
+    reroute_was = reroute_percent;
+    send_percent = 0;
+    reroute_percent = 0;
+    n = 0;
+    while ((lookup_order.size() != 0 || reroute_set.size() != 0 || retry_list.size() != 0 ||
+            recovery_valid || answer.valid) && n < DrainCycles) begin
+      steps(1);
+      n++;
+    end
+    steps(4);
+    live_next = mask;
+    steps(1);
+    send_percent = send_was;
+    reroute_percent = reroute_was;
+  endtask
+
+  // A packet cut by a drop: the head and count - 1 body flits now, the rest
+  // (refused as framing errors) after the link returns
+  task automatic queue_open(input lane_e lane, input int unsigned count, input node_t dest,
+                            input epoch_t epoch);
+    for (int unsigned n = 0; n < count; n++) begin
+      queue_flit(lane, n == 0, 1'b0, (n == 0) ? head_data(dest, 0, 0, epoch) : random_data(),
+                 1'b0, 0);
+    end
+  endtask
+
+  task automatic queue_rest(input lane_e lane, input int unsigned count);
+    for (int unsigned n = 0; n < count; n++) begin
+      queue_flit(lane, 1'b0, n == count - 1, random_data(), 1'b0, 0);
+    end
+  endtask
+
+  // Drop with the open packet's flits held, or already gone, or leaving as the
+  // drop lands
+  task automatic test_truncate();
+    node_t       far;
+    int unsigned marked_was;
+    int unsigned synth_was;
+    far = '{z: 4'd2, y: 4'd0, x: 4'd1};
+    configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
+    set_policy(100, 100, 100);
+    set_banks(bank_value(BankCurrent, 4'd0), bank_value(BankFree, 4'd0), 0);
+
+    // Each lane and cut position, flits held
+    marked_was = marked_flits;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      for (int unsigned count = 1; count <= ((l == LaneControl) ? 1 : 5); count++) begin
+        grants_all(1'b0);
+        queue_open(lane_e'(l), count, far, 0);
+        send_all(50);
+        steps(3);
+        link_down();
+        steps(2);
+        grants_all(1'b1);
+        link_up(1'b1);
+        queue_rest(lane_e'(l), 2);
+        queue_packet(lane_e'(l), (l == LaneControl) ? 1 : 2, far, 0, 0, 0, 0);
+        drain();
+      end
+    end
+    if (marked_flits - marked_was != 11) begin
+      fail($sformatf("%0d held flits marked as tails, expected 11", marked_flits - marked_was));
+    end
+
+    // Every flit already gone: the tail has no slot and follows on the lane. The
+    // local port shows nothing before its tail, so it is covered with the
+    // full-lane case below.
+    if (!LocalPort) begin
+      synth_was = synth_flits;
+      for (int unsigned l = 0; l < NumLanes - 1; l++) begin
+        for (int unsigned count = 1; count <= 3; count++) begin
+          queue_open(lane_e'(l), count, far, 0);
+          send_all(50);
+          steps(8);
+          grants_all(1'b0);
+          link_down();
+          steps(3);
+          grants_all(1'b1);
+          link_up(1'b1);
+          drain();
+        end
+      end
+      if (synth_flits - synth_was != 6) begin
+        fail($sformatf("%0d tails synthesized, expected 6", synth_flits - synth_was));
+      end
+    end
+
+    // Only the head, still waiting for its lookup
+    lookup_percent = 0;
+    queue_open(LaneEscape, 1, far, 0);
+    send_all(20);
+    steps(2);
+    link_down();
+    steps(3);
+    lookup_percent = 100;
+    link_up(1'b1);
+    queue_rest(LaneEscape, 1);
+    drain();
+
+    // Full lanes
+    grants_all(1'b0);
+    queue_packet(LaneAdaptive, 7, far, 0, 0, 0, 0);
+    queue_open(LaneAdaptive, Cfg.AdaptiveDepth - 7, far, 0);
+    queue_packet(LaneEscape, 3, far, 0, 0, 0, 0);
+    queue_open(LaneEscape, Cfg.EscapeDepth - 3, far, 0);
+    queue_open(LaneControl, 1, far, 0);
+    send_all(100);
+    steps(3);
+    link_down();
+    steps(3);
+    grants_all(1'b1);
+    link_up(1'b1);
+    drain();
+
+    // Three lanes closed in one cycle, with the allocator granting at random
+    for (int unsigned n = 0; n < 40; n++) begin
+      grant_percent = 20 + random_below(80);
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        queue_open(lane_e'(l), (l == LaneControl) ? 1 : 1 + random_below(6), random_node(20),
+                   0);
+      end
+      send_all(100);
+      steps(random_below(6));
+      link_down();
+      steps(random_below(4));
+      link_up(1'b1);
+      if (chance(50)) begin
+        queue_rest(lane_e'(random_below(NumLanes)), 1 + random_below(2));
+      end
+      drain();
+    end
+  endtask
+
+  // Binding against the bank state of the cycle after the write
+  task automatic bind_one(input lane_e lane, input epoch_t epoch, input longint offset,
+                          input kz_bank_t bank0, input kz_bank_t bank1,
+                          input bit expect_bound);
+    int unsigned id;
+    longint      written;
+    id = next_packet;
+    written = cycle;
+    queue_packet(lane, 1, '{z: 4'd3, y: 4'd1, x: 4'd0}, 0, 0, epoch, 0);
+    set_banks(bank0, bank1, written + offset);
+    drain();
+    if (packets[id].arrival != written) begin
+      fail($sformatf("binding head written in %0d, planned for %0d", packets[id].arrival, written));
+    end
+    if (packets[id].bound != expect_bound) begin
+      fail($sformatf("head of epoch %0d with a change %0d cycles after its write: bound %b",
+                     epoch, offset, packets[id].bound));
+    end
+  endtask
+
+  task automatic test_binding();
+    node_t       far;
+    far = '{z: 4'd3, y: 4'd1, x: 4'd0};
+    configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
+    set_policy(100, 100, 100);
+
+    // Each bank state, escape and control
+    set_banks(bank_value(BankCurrent, 4'd3), bank_value(BankFree, 4'd0), 0);
+    steps(1);
+    for (int unsigned n = 0; n < 4; n++) begin
+      queue_packet(LaneEscape, 2, far, 0, 0, 4'd3, 0);
+      queue_packet(LaneEscape, 1, far, 0, 1, 4'd4, 0);
+      queue_control(far, 1'b0, 3'd0, 4'd3, 0);
+      queue_control(far, 1'b0, 3'd0, 4'd4, 0);
+    end
+    drain();
+    set_banks(bank_value(BankCurrent, 4'd3), bank_value(BankLoaded, 4'd4), 0);
+    for (int unsigned n = 0; n < 4; n++) begin
+      queue_packet(LaneEscape, 3, far, 0, 0, 4'd3 + 4'(n % 2), 0);
+      queue_control(far, 1'b0, 3'd0, 4'd4, 0);
+    end
+    drain();
+    set_banks(bank_value(BankDraining, 4'd3), bank_value(BankCurrent, 4'd4), 0);
+    for (int unsigned n = 0; n < 4; n++) begin
+      queue_packet(LaneEscape, 2, far, 0, 0, 4'd3 + 4'(n % 3), 0);
+      queue_control(far, 1'b0, 3'd0, 4'd3, 0);
+    end
+    drain();
+
+    // Two live banks with one epoch, which the arm rule forbids: the current one
+    set_banks(bank_value(BankLoaded, 4'd9), bank_value(BankCurrent, 4'd9), 0);
+    queue_packet(LaneEscape, 1, far, 0, 0, 4'd9, 0);
+    drain();
+
+    // A retire or an arm landing the cycle before the binding, in it and after it
+    for (int unsigned offset = 0; offset <= 2; offset++) begin
+      set_banks(bank_value(BankDraining, 4'd3), bank_value(BankCurrent, 4'd4), 0);
+      steps(2);
+      bind_one(LaneEscape, 4'd3, offset, bank_value(BankFree, 4'd3),
+               bank_value(BankCurrent, 4'd4), offset == 2);
+      bind_one(LaneControl, 4'd5, offset, bank_value(BankLoaded, 4'd5),
+               bank_value(BankCurrent, 4'd4), offset != 2);
+    end
+
+    // A head that matched no bank stays unbound when its epoch is armed while it
+    // waits for its lookup
+    set_banks(bank_value(BankFree, 4'd0), bank_value(BankCurrent, 4'd4), 0);
+    lookup_percent = 0;
+    queue_packet(LaneEscape, 1, far, 0, 0, 4'd5, 0);
+    send_all(10);
+    steps(2);
+    set_banks(bank_value(BankLoaded, 4'd5), bank_value(BankCurrent, 4'd4), 0);
+    steps(4);
+    drain();
+
+    // Recovery is counted in the current bank at the grant, and not at all
+    // without one
+    set_banks(bank_value(BankFree, 4'd0), bank_value(BankCurrent, 4'd4), 0);
+    for (int unsigned with_bank = 0; with_bank <= 1; with_bank++) begin
+      if (with_bank == 0) begin
+        set_banks(bank_value(BankLoaded, 4'd5), bank_value(BankFree, 4'd4), 0);
+      end else begin
+        set_banks(bank_value(BankCurrent, 4'd5), bank_value(BankFree, 4'd4), 0);
+      end
+      grants_on[LaneAdaptive] = 1'b0;
+      queue_packet(LaneAdaptive, 3, '{z: 4'd2, y: 4'd1, x: 4'd0}, 0, 0, 0, 0);
+      send_all(20);
+      steps(3);
+      recover_percent = 100;
+      steps(1);
+      recover_percent = 0;
+      steps(4);
+      grants_on[LaneAdaptive] = 1'b1;
+      configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 6, 1'b0);
+      queue_packet(LaneAdaptive, 2, '{z: 4'(marker_z), y: 4'd1, x: 4'd0}, 9, 0, 0, 0);
+      drain();
+      configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
+    end
+
+    // Random traffic across bank changes
+    for (int unsigned n = 0; n < 30; n++) begin
+      grant_percent = 30 + random_below(70);
+      lookup_percent = 30 + random_below(70);
+      recover_percent = random_below(5);
+      for (int unsigned k = 0; k < 6; k++) begin
+        queue_packet(LaneEscape, 1 + random_below(3), random_node(10), 0, 1'(random_word()),
+                     epoch_t'(random_below(4)), random_below(3));
+        queue_control(random_node(10), 1'b0, 3'd0, epoch_t'(random_below(4)), random_below(3));
+        queue_packet(LaneAdaptive, 1 + random_below(3), random_node(10), 0, 0, 0, 0);
+      end
+      for (int unsigned k = 0; k < 4; k++) begin
+        set_banks(bank_value(bank_state_e'(random_below(4)), epoch_t'(random_below(4))),
+                  bank_value(bank_state_e'(random_below(4)), epoch_t'(random_below(4))),
+                  cycle + longint'(random_below(12)));
+      end
+      send_all(400);
+      drain();
+    end
+  endtask
+
+  // Heads handed back by the allocator route again with the links of now
+  task automatic test_reroute();
+    node_t       one_way;
+    node_t       two_ways;
+    int unsigned id;
+    one_way = '{z: 4'd1, y: 4'd2, x: 4'd0};
+    two_ways = '{z: 4'd1, y: 4'd0, x: 4'd1};
+    configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
+    set_policy(100, 100, 100);
+    set_banks(bank_value(BankCurrent, 4'd2), bank_value(BankFree, 4'd0), 0);
+
+    // Minimal head: the same route, then without one of its ports, then none
+    grants_all(1'b0);
+    id = next_packet;
+    queue_packet(LaneAdaptive, 3, two_ways, 0, 0, 0, 0);
+    send_all(20);
+    steps(4);
+    force_reroute[LaneAdaptive] = 1'b1;
+    steps(5);
+    set_links(6'b111_110);
+    force_reroute[LaneAdaptive] = 1'b1;
+    steps(5);
+    set_links(6'b110_000);
+    force_reroute[LaneAdaptive] = 1'b1;
+    steps(8);
+    if (packets[id].kind != RouteStranded) begin
+      fail("head with no live minimal port was not recovered");
+    end
+    force_reroute[LaneAdaptive] = 1'b1;
+    steps(8);
+    grants_all(1'b1);
+    drain();
+    set_links('1);
+
+    // Escape and control heads read their bound bank again after a commit
+    grants_all(1'b0);
+    queue_packet(LaneEscape, 2, one_way, 0, 1, 4'd2, 0);
+    queue_control(one_way, 1'b0, 3'd0, 4'd2, 0);
+    send_all(20);
+    steps(4);
+    set_banks(bank_value(BankDraining, 4'd2), bank_value(BankCurrent, 4'd3), 0);
+    force_reroute[LaneEscape] = 1'b1;
+    force_reroute[LaneControl] = 1'b1;
+    steps(8);
+    force_reroute[LaneEscape] = 1'b1;
+    steps(8);
+    grants_all(1'b1);
+    drain();
+
+    // Random reroutes
+    set_banks(bank_value(BankCurrent, 4'd2), bank_value(BankLoaded, 4'd3), 0);
+    for (int unsigned n = 0; n < 20; n++) begin
+      grant_percent = 20 + random_below(60);
+      lookup_percent = 40 + random_below(60);
+      reroute_percent = 5 + random_below(20);
+      random_traffic(20, 0);
+      send_all(1000);
+      reroute_percent = 0;
+      drain();
+    end
+  endtask
+
+  task automatic test_timeout();
+    node_t far;
+    far = '{z: 4'd0, y: 4'd3, x: 4'd2};
+    configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
+    set_policy(100, 100, 100);
+    set_banks(bank_value(BankCurrent, 4'd1), bank_value(BankDraining, 4'd0), 0);
+
+    // Bound and unbound heads on both lanes
+    for (int unsigned n = 0; n < 2; n++) begin
+      grants_all(1'b0);
+      queue_packet(LaneEscape, 4, far, 0, 0, epoch_t'(n * 7), 0);
+      queue_control(far, 1'b0, 3'd0, epoch_t'(n * 7), 0);
+      send_all(20);
+      steps(5);
+      force_timeout[LaneEscape] = 1'b1;
+      steps(1);
+      force_timeout[LaneControl] = 1'b1;
+      steps(3);
+      grants_all(1'b1);
+      drain();
+    end
+
+    // Both lanes in one cycle, and random timeouts
+    grants_all(1'b0);
+    queue_packet(LaneEscape, 2, far, 0, 0, 4'd1, 0);
+    queue_control(far, 1'b0, 3'd0, 4'd0, 0);
+    send_all(20);
+    steps(5);
+    force_timeout[LaneEscape] = 1'b1;
+    force_timeout[LaneControl] = 1'b1;
+    steps(3);
+    grants_all(1'b1);
+    drain();
+    for (int unsigned n = 0; n < 10; n++) begin
+      grant_percent = 20 + random_below(60);
+      timeout_percent = 2 + random_below(15);
+      random_traffic(30, 0);
+      send_all(1000);
+      drain();
+    end
+  endtask
+
+  // Route compute over live links, and detour answers with no live port
+  task automatic test_dead_outputs();
+    node_t       target;
+    kz_route_t   empty;
+    configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
+    set_policy(100, 100, 100);
+    set_banks(bank_value(BankCurrent, 4'd6), bank_value(BankFree, 4'd0), 0);
+    for (int unsigned n = 0; n < 24; n++) begin
+      set_links(6'(random_word()));
+      for (int unsigned k = 0; k < 8; k++) begin
+        target = random_node(5);
+        queue_packet(LaneAdaptive, 1 + random_below(3), target, 0, 0, 0, 0);
+      end
+      drain();
+    end
+    set_links('1);
+
+    // Empty detour answers, one and two in a row, and while recovering
+    region = 1'b1;
+    empty = '0;
+    empty.lane = LaneAdaptive;
+    forced_routes.push_back(empty);
+    queue_packet(LaneAdaptive, 2, '{z: 4'd0, y: 4'd0, x: 4'd1}, 0, 0, 0, 0);
+    drain();
+    forced_routes.push_back(empty);
+    forced_routes.push_back(empty);
+    queue_packet(LaneAdaptive, 1, '{z: 4'd0, y: 4'd0, x: 4'd1}, 0, 0, 0, 0);
+    queue_packet(LaneAdaptive, 1, '{z: 4'd0, y: 4'd1, x: 4'd1}, 0, 0, 0, 0);
+    queue_packet(LaneAdaptive, 1, '{z: 4'd0, y: 4'd2, x: 4'd1}, 0, 0, 0, 0);
+    drain();
+    empty_percent = 20;
+    for (int unsigned n = 0; n < 6; n++) begin
+      lookup_percent = 50 + random_below(50);
+      for (int unsigned k = 0; k < 10; k++) begin
+        queue_packet(LaneAdaptive, 1 + random_below(2), random_node(0), 0, 0, 0, 0);
+      end
+      send_all(400);
+      drain();
+    end
+    empty_percent = 0;
+    region = 1'b0;
+  endtask
+
+  // Control-lane heads: to this node, to the mailbox, to a neighbour, or relayed
+  task automatic test_control();
+    node_t far;
+    far = '{z: 4'd2, y: 4'd3, x: 4'd0};
+    configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
+    set_policy(100, 100, 100);
+    set_banks(bank_value(BankCurrent, 4'd8), bank_value(BankFree, 4'd0), 0);
+    for (int unsigned port = 0; port < 8; port++) begin
+      queue_control(far, 1'b1, port_index_t'(port), 4'd8, 0);
+      queue_control(node_cfg.self, 1'b1, port_index_t'(port), 4'd8, 0);
+    end
+    queue_control(far, 1'b0, 3'd2, 4'd8, 0);
+    queue_control(far, 1'b0, 3'd2, 4'd7, 0);
+    queue_control(node_cfg.self, 1'b0, 3'd0, 4'd8, 0);
+    drain();
+    for (int unsigned n = 0; n < 12; n++) begin
+      set_links(6'(random_word()));
+      for (int unsigned k = 0; k < 6; k++) begin
+        queue_control(random_node(20), 1'(random_word()), port_index_t'(random_word()),
+                      epoch_t'(8 + random_below(2)), random_below(3));
+      end
+      drain();
+    end
+    set_links('1);
+  endtask
+
+  // Random traffic with drops, bank changes, dead links, reroutes and timeouts
+  task automatic test_random_faults(input int unsigned seed, input int unsigned rounds);
+    node_t       self;
+    int unsigned kx;
+    int unsigned ky;
+    int unsigned kz;
+    rng  = seed;
+    kx   = 2 + random_below(6);
+    ky   = 1 + random_below(6);
+    kz   = 2 + random_below(6);
+    self = '{z: 4'(random_below(kz - 1)), y: 4'(random_below(ky)), x: 4'(random_below(kx))};
+    configure(self, kx, ky, kz, chance(50) ? 0 : 6, chance(30));
+    discard_percent = 5;
+    eject_percent = 5;
+    empty_percent = 5;
+    neighbour_percent = 30;
+    for (int unsigned round = 0; round < rounds; round++) begin
+      grant_percent = 30 + random_below(71);
+      lookup_percent = 30 + random_below(71);
+      send_percent = 50 + random_below(51);
+      recover_percent = random_below(6);
+      reroute_percent = random_below(6);
+      timeout_percent = random_below(6);
+      grants_all(1'b1);
+      if (chance(30)) begin
+        set_links(6'(random_word() | random_word()));
+      end
+      set_banks(bank_value(bank_state_e'(random_below(4)), epoch_t'(random_below(3))),
+                bank_value(bank_state_e'(random_below(4)), epoch_t'(random_below(3))),
+                cycle + longint'(random_below(40)));
+      random_traffic(25, 2);
+      for (int unsigned n = 0; n < 60 + random_below(60) && sending(); n++) begin
+        steps(1);
+      end
+      if (chance(50)) begin
+        link_down();
+        steps(random_below(5));
+        link_up(1'b1);
+      end
+      send_all(3000);
+      drain();
+    end
+    neighbour_percent = 0;
+    empty_percent = 0;
   endtask
 
   task automatic test_reset_in_traffic();
@@ -1861,6 +2393,18 @@ module tb_input_port_env
     end
     test_reset_in_traffic();
     test_gapped_packets();
+    test_truncate();
+    test_binding();
+    test_reroute();
+    test_timeout();
+    test_dead_outputs();
+    test_control();
+    for (int unsigned s = 1; s <= 6; s++) begin
+      test_random_faults(32'h00c0_ffee * s + PortIndex, 8);
+    end
+    $display("port %0d: %0d poisoned tails (%0d marked, %0d synthesized), %0d reroutes, %0d timeouts, %0d heads bound, %0d bound tails left",
+             PortIndex, truncate_flits, marked_flits, synth_flits, reroute_count, timeout_count,
+             bound_heads, dec_seen);
 
     $display("port %0d: %0d cycles, %0d packets, events %p, %0d errors", PortIndex, cycle,
              next_packet, seen_events, errors);
