@@ -9,14 +9,14 @@
 module tb_input_port_env
   import kz_pkg::*;
 #(
-  parameter int unsigned PortIndex = 1
+  parameter int unsigned PortIndex = 1,
+  parameter kz_cfg_t     Cfg       = KzDefaultCfg
 ) (
   input  logic        clk_i,
   output logic        done_o,
   output int unsigned errors_o
 );
 
-  localparam kz_cfg_t Cfg = KzDefaultCfg;
   localparam int unsigned LivenessCycles = 400;
   localparam int unsigned LookupWaitCycles = 40;
   localparam int unsigned DrainCycles = 3000;
@@ -1436,7 +1436,11 @@ module tb_input_port_env
       id = next_packet;
       queue_packet(lane_e'(l), 1, far, 0, 1, 4'd5, 0);
       drain();
-      expect_timing(id, 3, "escape lookup");
+      if (l == LaneControl && !LocalPort && !Cfg.ControlRelay) begin
+        expect_timing(id, 2, "control head for the mailbox");
+      end else begin
+        expect_timing(id, 3, "escape lookup");
+      end
     end
 
     region = 1'b1;
@@ -1472,8 +1476,10 @@ module tb_input_port_env
     expect_stream(40, "one-flit minimal packets");
 
     out_log.delete();
+    // The first head needs a lookup, or the second, routed a cycle later than a
+    // head for this node, would leave a gap behind it
     for (int unsigned n = 0; n < 40; n++) begin
-      queue_packet(LaneEscape, 1, random_node(20), 0, 0, 0, 0);
+      queue_packet(LaneEscape, 1, random_node((n == 0) ? 0 : 20), 0, 0, 0, 0);
     end
     drain();
     expect_stream(40, "one-flit escape packets");
@@ -1569,6 +1575,9 @@ module tb_input_port_env
     drain();
 
     // Detour lookup answering dead, on the adaptive lane
+    if (!Cfg.DetourTable) begin
+      return;
+    end
     region = 1'b1;
     route.lane = LaneAdaptive;
     route.stamp = 1'b0;
@@ -1612,7 +1621,7 @@ module tb_input_port_env
       fail("recovered head lost its bank when routed again");
     end
     if (packets[id].route.lane != LaneEscape) begin
-      fail("recovered head did not take the escape lane");
+      fail($sformatf("recovered head did not take the escape lane: %p", packets[id]));
     end
 
     // Recovery answered with a dead destination
@@ -2233,6 +2242,9 @@ module tb_input_port_env
     set_links('1);
 
     // Empty detour answers, one and two in a row, and while recovering
+    if (!Cfg.DetourTable) begin
+      return;
+    end
     region = 1'b1;
     empty = '0;
     empty.lane = LaneAdaptive;
