@@ -1952,6 +1952,31 @@ module tb_input_port_env
       if (synth_flits - synth_was != 6) begin
         fail($sformatf("%0d tails synthesized, expected 6", synth_flits - synth_was));
       end
+
+      // A second drop while the first synthesized tail still waits: the next
+      // packet's last flit is marked behind it
+      marked_was = marked_flits;
+      for (int unsigned l = 0; l < NumLanes - 1; l++) begin
+        queue_open(lane_e'(l), 2, far, 0);
+        send_all(50);
+        steps(8);
+        grants_all(1'b0);
+        link_down();
+        steps(3);
+        link_up(1'b1);
+        queue_open(lane_e'(l), 3, far, 0);
+        send_all(50);
+        steps(3);
+        link_down();
+        steps(3);
+        grants_all(1'b1);
+        link_up(1'b1);
+        drain();
+      end
+      if (marked_flits - marked_was != 2) begin
+        fail($sformatf("%0d flits marked behind a synthesized tail, expected 2",
+                       marked_flits - marked_was));
+      end
     end
 
     // Only the head, still waiting for its lookup
