@@ -284,16 +284,16 @@ module kz_input_port
 
   // Lookup request: recovery, then heads with no live detour port, then the
   // candidate
-  retry_t    retry_head;
-  logic      retry_empty;
-  logic      retry_full;
-  logic [1:0] retry_count;
-  logic      retry_push;
-  logic      retry_pop;
-  logic      candidate_request;
-  logic      candidate_done;
-  logic      granted;
-  logic      recover_grant;
+  retry_t       retry_head;
+  logic         retry_empty;
+  logic         retry_full;
+  logic   [1:0] retry_count;
+  logic         retry_push;
+  logic         retry_pop;
+  logic         candidate_request;
+  logic         candidate_done;
+  logic         granted;
+  logic         recover_grant;
 
   assign candidate_request = candidate_q.valid && needs_lookup && !recovery_q.valid &&
                              retry_empty;
