@@ -3,7 +3,8 @@
 // Output choice, VC allocation, speculative switch allocation and the
 // recovery decision all complete in one cycle from registered fronts, output
 // state and credit counts. Grants and credit takes leave combinationally, and
-// the crossbar setting of each output is registered for the next cycle.
+// the crossbar setting of each output is registered for the next cycle. Drain,
+// reroute and timeout come from registered state and never meet a grant.
 module kz_allocator
   import kz_pkg::*;
 #(
@@ -34,9 +35,10 @@ module kz_allocator
   port_mask_t   [NumPorts-1:0][NumLanes-1:0] target;
   lane_e        [NumPorts-1:0][NumLanes-1:0] target_lane;
   logic         [NumPorts-1:0][NumLanes-1:0] allocated;
-  kz_vc_front_t [NumPorts-1:0]               adaptive_front;
-  logic         [NumPorts-1:0]               adaptive_grant;
-  logic         [NumPorts-1:0]               adaptive_recover;
+  logic         [NumPorts-1:0][NumLanes-1:0] drain;
+  logic         [NumPorts-1:0][NumLanes-1:0] reroute;
+  logic         [NumPorts-1:0][NumLanes-1:0] timeout;
+  logic         [NumPorts-1:0][NumLanes-1:0] blocked_release;
 
   // Output VCs that can take a flit. We keep the count compare out of the
   // allocation path: a count that stays nonzero after this cycle's take is
@@ -75,11 +77,15 @@ module kz_allocator
     .credit_ready_i(credit_ready),
     .grant_i       (grant_o),
     .recover_i     (recover_o),
+    .timeout_i     (timeout),
+    .out_live_i    (out_live_i),
     .request_o     (request),
     .speculative_o (speculative),
     .target_o      (target),
     .target_lane_o (target_lane),
-    .allocated_o   (allocated)
+    .allocated_o   (allocated),
+    .drain_o       (drain),
+    .reroute_o     (reroute)
   );
 
   // Switch allocation
@@ -92,37 +98,36 @@ module kz_allocator
     .target_i      (target),
     .target_lane_i (target_lane),
     .allocated_i   (allocated),
+    .drain_i       (drain),
     .grant_o       (grant_o),
     .credit_take_o (credit_take_o),
     .xbar_sel_o    (xbar_sel_o)
   );
 
-  // Release and timeout, not yet driven
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic epoch_change_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign epoch_change_unused = epoch_change_i;
-  assign reroute_o = '0;
-  assign timeout_o = '0;
-
-  // Deadlock detection on the adaptive lane
-  always_comb begin
-    for (int unsigned port = 0; port < NumPorts; port++) begin
-      adaptive_front[port] = front_i[port][LaneAdaptive];
-      adaptive_grant[port] = grant_o[port][LaneAdaptive];
-      recover_o[port] = '0;
-      recover_o[port][LaneAdaptive] = adaptive_recover[port];
-    end
-  end
-
+  // Blocked heads: adaptive recovery, escape and control timeout during an
+  // epoch change. A reroute goes first.
   kz_deadlock_detector u_detector (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .threshold_i(threshold_i),
-    .front_i    (adaptive_front),
-    .grant_i    (adaptive_grant),
-    .recover_o  (adaptive_recover)
+    .armed_i    (epoch_change_i),
+    .front_i    (front_i),
+    .grant_i    (grant_o),
+    .inhibit_i  (reroute),
+    .release_o  (blocked_release)
   );
+
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      recover_o[port] = '0;
+      timeout_o[port] = blocked_release[port];
+      recover_o[port][LaneAdaptive] = blocked_release[port][LaneAdaptive];
+      timeout_o[port][LaneAdaptive] = 1'b0;
+    end
+  end
+
+  assign timeout = timeout_o;
+  assign reroute_o = reroute;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -132,6 +137,15 @@ module kz_allocator
     a_no_recover_with_grant :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       (grant_o[port] & recover_o[port]) == '0);
+    a_no_reroute_with_grant :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (grant_o[port] & reroute_o[port]) == '0);
+    a_no_timeout_with_grant :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (grant_o[port] & timeout_o[port]) == '0);
+    a_timeout_in_change :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      timeout_o[port] != '0 |-> epoch_change_i);
     for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
       a_grant_requested :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -145,10 +159,10 @@ module kz_allocator
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(credit_take_o[out]));
     a_sel_follows_take :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      credit_take_o[out] != '0 |=> xbar_sel_o[out].valid);
-    a_sel_idle :
+      credit_take_o[out] != '0 |=> xbar_sel_o[out].valid && !xbar_sel_o[out].drain);
+    a_sel_drain_without_take :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      credit_take_o[out] == '0 |=> !xbar_sel_o[out].valid);
+      xbar_sel_o[out].valid && xbar_sel_o[out].drain |-> $past(credit_take_o[out]) == '0);
     for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
       logic [CreditWidth-1:0] count;
       assign count = credit_i[out].count[lane];
@@ -182,11 +196,26 @@ module kz_allocator
 
   int unsigned grant_count;
   int unsigned take_count;
+  int unsigned drain_count;
   assign grant_count = $countones(grant_o);
   assign take_count  = $countones(credit_take_o);
+  assign drain_count = $countones(grant_o & drain);
 
   a_grants_match_takes :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_count == take_count);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grant_count == take_count + drain_count);
+
+  int unsigned selected_count;
+  always_comb begin
+    selected_count = 0;
+    for (int unsigned out = 0; out < NumPorts; out++) begin
+      selected_count += int'(xbar_sel_o[out].valid);
+    end
+  end
+
+  a_sel_per_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ##1 selected_count == $past(grant_count));
 `endif
 
 endmodule

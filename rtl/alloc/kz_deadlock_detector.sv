@@ -1,34 +1,43 @@
-// Blocked-head counters of the adaptive input VCs
+// Blocked-head counters of the input VCs
 //
-// A counter runs while its adaptive VC shows a routed head bound for another
-// router on the adaptive lane and that head gets no switch grant. The threshold
-// compare is registered, and the head is taken for recovery in a later cycle in
+// A counter runs while its input VC shows a routed head bound for another
+// router on the lane's own route lane and that head gets no switch grant. The
+// threshold compare is registered, and the head is released in a later cycle in
 // which it again has no grant, so a head that wins the switch always leaves on
-// the VC it holds. Heads for the local port are never counted.
+// the VC it holds. Adaptive heads are recovered. Escape and control heads are
+// counted only while armed_i is set and then time out. Heads for the local
+// port are never counted, and an adaptive lane carrying a recovered head (route
+// lane escape) is not counted either.
 module kz_deadlock_detector
   import kz_pkg::*;
 (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
-  input  threshold_t                  threshold_i,
-  input  kz_vc_front_t [NumPorts-1:0] front_i,
-  input  logic         [NumPorts-1:0] grant_i,
-  output logic         [NumPorts-1:0] recover_o
+  input  logic                                      clk_i,
+  input  logic                                      rst_ni,
+  input  threshold_t                                threshold_i,
+  input  logic                                      armed_i,
+  input  kz_vc_front_t [NumPorts-1:0][NumLanes-1:0] front_i,
+  input  logic         [NumPorts-1:0][NumLanes-1:0] grant_i,
+  input  logic         [NumPorts-1:0][NumLanes-1:0] inhibit_i,
+  output logic         [NumPorts-1:0][NumLanes-1:0] release_o
 );
 
-  threshold_t [NumPorts-1:0] count_q;
-  logic       [NumPorts-1:0] reached_q;
+  threshold_t [NumPorts-1:0][NumLanes-1:0] count_q;
+  logic       [NumPorts-1:0][NumLanes-1:0] reached_q;
 
-  logic       [NumPorts-1:0] blocked;
-  logic       [NumPorts-1:0] counting;
-  logic       [NumPorts-1:0] reach;
-  threshold_t [NumPorts-1:0] count_next;
+  logic       [NumPorts-1:0][NumLanes-1:0] blocked;
+  logic       [NumPorts-1:0][NumLanes-1:0] counting;
+  logic       [NumPorts-1:0][NumLanes-1:0] reach;
+  threshold_t [NumPorts-1:0][NumLanes-1:0] count_next;
 
   // Heads that can be blocked
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
-      blocked[port] = front_i[port].valid && front_i[port].head && front_i[port].routed &&
-          !front_i[port].route.to_local && front_i[port].route.lane == LaneAdaptive;
+      for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+        blocked[port][lane] = front_i[port][lane].valid && front_i[port][lane].head &&
+            front_i[port][lane].routed && !front_i[port][lane].route.to_local &&
+            front_i[port][lane].route.lane == lane_e'(lane) &&
+            (lane_e'(lane) == LaneAdaptive || armed_i);
+      end
     end
   end
 
@@ -36,10 +45,15 @@ module kz_deadlock_detector
   // allocator and the grant reaches the flops through one gate.
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
-      count_next[port] = (count_q[port] == '1) ? count_q[port] : count_q[port] + 1'b1;
-      reach[port] = threshold_i != '0 && count_next[port] >= threshold_i;
-      recover_o[port] = reached_q[port] && blocked[port] && !grant_i[port] && threshold_i != '0;
-      counting[port] = blocked[port] && !grant_i[port] && !recover_o[port];
+      for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+        count_next[port][lane] = (count_q[port][lane] == '1) ? count_q[port][lane] :
+            count_q[port][lane] + 1'b1;
+        reach[port][lane] = threshold_i != '0 && count_next[port][lane] >= threshold_i;
+        release_o[port][lane] = reached_q[port][lane] && blocked[port][lane] &&
+            !grant_i[port][lane] && !inhibit_i[port][lane] && threshold_i != '0;
+        counting[port][lane] = blocked[port][lane] && !grant_i[port][lane] &&
+            !inhibit_i[port][lane] && !release_o[port][lane];
+      end
     end
   end
 
@@ -49,8 +63,10 @@ module kz_deadlock_detector
       reached_q <= '0;
     end else begin
       for (int unsigned port = 0; port < NumPorts; port++) begin
-        count_q[port]   <= counting[port] ? count_next[port] : '0;
-        reached_q[port] <= counting[port] && reach[port];
+        for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+          count_q[port][lane]   <= counting[port][lane] ? count_next[port][lane] : '0;
+          reached_q[port][lane] <= counting[port][lane] && reach[port][lane];
+        end
       end
     end
   end
@@ -58,16 +74,25 @@ module kz_deadlock_detector
   // Assertions
 `ifndef SYNTHESIS
   for (genvar port = 0; port < NumPorts; port++) begin : g_assert
-    a_no_recover_with_grant :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !(recover_o[port] && grant_i[port]));
-    a_recover_blocked_head :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) recover_o[port] |-> blocked[port]);
-    a_recover_clears :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      recover_o[port] |=> count_q[port] == '0 && !reached_q[port]);
-    a_reached_count :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      reached_q[port] |-> count_q[port] != '0);
+    for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+      a_no_release_with_grant :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(release_o[port][lane] && grant_i[port][lane]));
+      a_release_blocked_head :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        release_o[port][lane] |-> blocked[port][lane]);
+      a_release_clears :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        release_o[port][lane] |=> count_q[port][lane] == '0 && !reached_q[port][lane]);
+      a_reached_count :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        reached_q[port][lane] |-> count_q[port][lane] != '0);
+      if (lane != LaneAdaptive) begin : g_armed
+        a_armed_only :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !armed_i |-> !release_o[port][lane]);
+      end
+    end
   end
 `endif
 

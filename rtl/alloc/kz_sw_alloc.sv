@@ -5,7 +5,8 @@
 // is picked in the next one. Each output port then grants one input round-robin,
 // and a firm request (the input VC holds its output VC) always beats a
 // speculative head, whose grant stands only if VC allocation granted it too.
-// The winner's crossbar setting is registered for the next cycle.
+// The winner's crossbar setting is registered for the next cycle. A draining
+// lane's grant takes no credit and marks its setting for discard.
 module kz_sw_alloc
   import kz_pkg::*;
 (
@@ -17,6 +18,7 @@ module kz_sw_alloc
   input  port_mask_t   [NumPorts-1:0][NumLanes-1:0]     target_i,
   input  lane_e        [NumPorts-1:0][NumLanes-1:0]     target_lane_i,
   input  logic         [NumPorts-1:0][NumLanes-1:0]     allocated_i,
+  input  logic         [NumPorts-1:0][NumLanes-1:0]     drain_i,
   output logic         [NumPorts-1:0][NumLanes-1:0]     grant_o,
   output logic         [NumPorts-1:0][NumLanes-1:0]     credit_take_o,
   output kz_xbar_sel_t [NumPorts-1:0]                   xbar_sel_o
@@ -26,14 +28,17 @@ module kz_sw_alloc
   localparam int unsigned WaitWidth = $clog2(FairnessCycles);
   localparam logic [WaitWidth-1:0] WaitLimit = WaitWidth'(FairnessCycles - 1);
 
-  // Route fields the crossbar needs for a head
+  // Route fields the crossbar and output port need for a head, and the drain
+  // flag of the lane
   typedef struct packed {
-    port_mask_t down;
-    logic       stamp;
-    epoch_t     epoch;
-    logic       eject;
-    logic       bound;
-    logic       bank;
+    port_mask_t   down;
+    logic         stamp;
+    epoch_t       epoch;
+    logic         eject;
+    eject_cause_e eject_cause;
+    logic         bound;
+    logic         bank;
+    logic         drain;
   } rewrite_t;
 
   logic         [NumPorts-1:0][WaitWidth-1:0] wait_q;
@@ -97,8 +102,10 @@ module kz_sw_alloc
           in_rewrite[port].stamp = front_i[port][lane].route.stamp;
           in_rewrite[port].epoch = front_i[port][lane].route.epoch;
           in_rewrite[port].eject = front_i[port][lane].route.eject;
+          in_rewrite[port].eject_cause = front_i[port][lane].route.eject_cause;
           in_rewrite[port].bound = front_i[port][lane].route.bound;
           in_rewrite[port].bank = front_i[port][lane].route.bank;
+          in_rewrite[port].drain = drain_i[port][lane];
         end
       end
     end
@@ -181,7 +188,8 @@ module kz_sw_alloc
   always_comb begin
     for (int unsigned out = 0; out < NumPorts; out++) begin
       for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-        credit_take_o[out][lane] = out_winner[out] != '0 && out_lane[out] == lane_e'(lane);
+        credit_take_o[out][lane] = out_winner[out] != '0 && out_lane[out] == lane_e'(lane) &&
+            !out_rewrite[out].drain;
       end
     end
   end
@@ -198,8 +206,9 @@ module kz_sw_alloc
         xbar_sel_q[out].stamp       <= out_rewrite[out].stamp;
         xbar_sel_q[out].epoch       <= out_rewrite[out].epoch;
         xbar_sel_q[out].eject       <= out_rewrite[out].eject;
-        xbar_sel_q[out].eject_cause <= out_rewrite[out].eject ? EjectLostPath : EjectNone;
-        xbar_sel_q[out].drain       <= 1'b0;
+        xbar_sel_q[out].eject_cause <= out_rewrite[out].eject ? out_rewrite[out].eject_cause :
+            EjectNone;
+        xbar_sel_q[out].drain       <= out_rewrite[out].drain;
         xbar_sel_q[out].bound       <= out_rewrite[out].bound;
         xbar_sel_q[out].bank        <= out_rewrite[out].bank;
       end
@@ -253,6 +262,12 @@ module kz_sw_alloc
     a_speculative_seen :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       speculative_request[out] != '0 |-> speculative_valid[out]);
+    a_drain_takes_nothing :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_winner[out] != '0 && out_rewrite[out].drain |-> credit_take_o[out] == '0);
+    a_drain_is_firm :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_winner[out] != '0 && out_rewrite[out].drain |-> firm_valid[out]);
   end
 `endif
 

@@ -7,6 +7,11 @@
 // Every output VC then grants one of its requesters round-robin, and we keep the
 // output VC of each input VC from that grant to the tail's switch grant or to a
 // recovery of the head.
+//
+// A dead output ends the wait of the packets that use it. A packet whose head
+// has been switched drains: its lane asks for the switch without a credit until
+// the tail has been switched, so the output port can discard the rest. A head
+// that has not been switched is sent back to route compute and lets its VC go.
 module kz_vc_alloc
   import kz_pkg::*;
 (
@@ -17,11 +22,15 @@ module kz_vc_alloc
   input  logic             [NumPorts-1:0][NumLanes-1:0]     credit_ready_i,
   input  logic             [NumPorts-1:0][NumLanes-1:0]     grant_i,
   input  logic             [NumPorts-1:0][NumLanes-1:0]     recover_i,
+  input  logic             [NumPorts-1:0][NumLanes-1:0]     timeout_i,
+  input  port_mask_t                                        out_live_i,
   output logic             [NumPorts-1:0][NumLanes-1:0]     request_o,
   output logic             [NumPorts-1:0][NumLanes-1:0]     speculative_o,
   output port_mask_t       [NumPorts-1:0][NumLanes-1:0]     target_o,
   output lane_e            [NumPorts-1:0][NumLanes-1:0]     target_lane_o,
-  output logic             [NumPorts-1:0][NumLanes-1:0]     allocated_o
+  output logic             [NumPorts-1:0][NumLanes-1:0]     allocated_o,
+  output logic             [NumPorts-1:0][NumLanes-1:0]     drain_o,
+  output logic             [NumPorts-1:0][NumLanes-1:0]     reroute_o
 );
 
   localparam int unsigned NumPairs = (NumPorts * (NumPorts - 1)) >> 1;
@@ -117,6 +126,8 @@ module kz_vc_alloc
   logic       [NumPorts-1:0][NumLanes-1:0]                 held_q;
   vc_mask_t   [NumPorts-1:0][NumLanes-1:0]                 held_vc_q;
   logic       [NumPorts-1:0][NumLanes-1:0]                 busy_q;
+  logic       [NumPorts-1:0][NumLanes-1:0]                 started_q;
+  logic       [NumPorts-1:0][NumLanes-1:0]                 drain_q;
   logic       [NumLanes-1:0][NumPairs-1:0]                 ahead_q;
 
   logic       [NumLanes-1:0][NumPairs-1:0]                 ahead_d;
@@ -126,6 +137,10 @@ module kz_vc_alloc
   logic       [NumPorts-1:0][NumLanes-1:0]                 waiting_head;
   logic       [NumPorts-1:0][NumLanes-1:0]                 firm;
   logic       [NumPorts-1:0][NumLanes-1:0]                 speculative;
+  logic       [NumPorts-1:0][NumLanes-1:0]                 head_shown;
+  logic       [NumPorts-1:0][NumLanes-1:0]                 held_dead;
+  logic       [NumPorts-1:0][NumLanes-1:0]                 drain_set;
+  logic       [NumPorts-1:0][NumLanes-1:0]                 reroute;
 
   logic       [NumLanes-1:0][NumPorts-1:0][MaxSources-1:0] va_request;
   logic       [NumLanes-1:0][NumPorts-1:0][MaxSources-1:0] va_winner;
@@ -134,6 +149,7 @@ module kz_vc_alloc
   logic       [NumPorts-1:0][NumLanes-1:0]                 allocated;
   logic       [NumPorts-1:0][NumLanes-1:0]                 leaves;
   logic       [NumPorts-1:0][NumLanes-1:0]                 keep;
+  logic       [NumPorts-1:0][NumLanes-1:0]                 holds_next;
   logic       [NumPorts-1:0][NumLanes-1:0]                 release_vc;
   logic       [NumPorts-1:0][NumLanes-1:0]                 busy_set;
   logic       [NumPorts-1:0][NumLanes-1:0]                 busy_clear;
@@ -207,7 +223,8 @@ module kz_vc_alloc
             front_i[port][lane].routed && !held_q[port][lane];
         speculative[port][lane] = waiting_head[port][lane] && (usable[port][lane] != '0);
         firm[port][lane] = held_q[port][lane] && front_i[port][lane].valid &&
-            (!front_i[port][lane].head || front_i[port][lane].routed) && held_credit;
+            (!front_i[port][lane].head || front_i[port][lane].routed) &&
+            (held_credit || drain_q[port][lane]);
 
         request_o[port][lane] = firm[port][lane] || speculative[port][lane];
         speculative_o[port][lane] = speculative[port][lane];
@@ -218,6 +235,29 @@ module kz_vc_alloc
       end
     end
   end
+
+  // Dead outputs, from registered state only. A head that has not been
+  // switched cannot hold a credit on a dead output, so a reroute never meets a
+  // grant.
+  always_comb begin
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+        logic no_live_port;
+        head_shown[port][lane] = front_i[port][lane].valid && front_i[port][lane].head &&
+            front_i[port][lane].routed;
+        held_dead[port][lane] = (vc_port(held_vc_q[port][lane]) & ~out_live_i) != '0;
+        no_live_port = !front_i[port][lane].route.to_local &&
+            (front_i[port][lane].route.ports & out_live_i) == '0;
+        drain_set[port][lane] = held_q[port][lane] && started_q[port][lane] &&
+            held_dead[port][lane];
+        reroute[port][lane] = head_shown[port][lane] && !started_q[port][lane] &&
+            (held_q[port][lane] ? held_dead[port][lane] : no_live_port);
+      end
+    end
+  end
+
+  assign reroute_o = reroute;
+  assign drain_o   = drain_q;
 
   // VC allocation requests, one arbiter per output VC
   always_comb begin
@@ -290,8 +330,11 @@ module kz_vc_alloc
     for (int unsigned port = 0; port < NumPorts; port++) begin
       for (int unsigned lane = 0; lane < NumLanes; lane++) begin
         leaves[port][lane] = grant_i[port][lane] && front_i[port][lane].tail;
-        keep[port][lane] = !leaves[port][lane] && !recover_i[port][lane];
+        keep[port][lane] = !leaves[port][lane] && !recover_i[port][lane] &&
+            !reroute[port][lane] && !timeout_i[port][lane];
         release_vc[port][lane] = held_q[port][lane] && !keep[port][lane];
+        holds_next[port][lane] = (held_q[port][lane] || allocated[port][lane]) &&
+            keep[port][lane];
       end
     end
     for (int unsigned out_lane = 0; out_lane < NumLanes; out_lane++) begin
@@ -321,6 +364,8 @@ module kz_vc_alloc
       held_q    <= '0;
       held_vc_q <= '0;
       busy_q    <= '0;
+      started_q <= '0;
+      drain_q   <= '0;
       ahead_q   <= '0;
     end else begin
       for (int unsigned port = 0; port < NumPorts; port++) begin
@@ -336,6 +381,10 @@ module kz_vc_alloc
       end
       busy_q  <= (busy_q & ~busy_clear) | busy_set;
       ahead_q <= ahead_d;
+
+      // Switched heads and the drain latch, both end with the VC
+      started_q <= holds_next & (started_q | grant_i);
+      drain_q   <= held_q & keep & (drain_q | drain_set);
     end
   end
 
@@ -343,14 +392,11 @@ module kz_vc_alloc
 `ifndef SYNTHESIS
   for (genvar port = 0; port < NumPorts; port++) begin : g_assert_in
     for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
-      logic     head_shown;
       logic     body_shown;
       logic     lane_legal;
       logic     pick_single;
       vc_mask_t held_vc;
       logic     held_consistent;
-      assign head_shown = front_i[port][lane].valid && front_i[port][lane].head &&
-          front_i[port][lane].routed;
       assign body_shown = front_i[port][lane].valid && !front_i[port][lane].head;
       assign lane_legal = lane_allowed(lane_e'(lane), front_i[port][lane].route.lane);
       assign pick_single = $onehot(pick[port][lane]);
@@ -373,10 +419,28 @@ module kz_vc_alloc
         held_vc_q[port][lane]
       ));
       a_route_lane_legal :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) head_shown |-> lane_legal);
+      assert property (@(posedge clk_i) disable iff (!rst_ni) head_shown[port][lane] |-> lane_legal);
       a_no_discard_shown :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        head_shown |-> !front_i[port][lane].route.discard);
+        head_shown[port][lane] |-> !front_i[port][lane].route.discard);
+      a_drain_owned :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        drain_q[port][lane] |-> held_q[port][lane] && started_q[port][lane]);
+      a_started_owned :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        started_q[port][lane] |-> held_q[port][lane]);
+      a_started_shows_body :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        started_q[port][lane] && front_i[port][lane].valid |-> !front_i[port][lane].head);
+      a_reroute_without_grant :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        reroute[port][lane] |-> !grant_i[port][lane] && !allocated[port][lane]);
+      a_timeout_without_grant :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        timeout_i[port][lane] |-> !grant_i[port][lane]);
+      a_release_once :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        $onehot0({reroute[port][lane], recover_i[port][lane], timeout_i[port][lane]}));
       a_pick_onehot :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         speculative[port][lane] |-> pick_single);

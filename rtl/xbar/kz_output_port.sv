@@ -1,4 +1,12 @@
-// Output register and per-lane credit counters of one port
+// Output register, per-lane credit counters and held-head counts of one port
+//
+// The output register drives the link while tx_live is high. A flit switched
+// for drain, or switched or registered while tx_live is low, is discarded at
+// the register and counted instead. On a network port every escape and control
+// flit switched toward the link leaves a marker in its lane's queue, and each
+// credit that comes back for it removes the oldest one. A bound head is held in
+// its bank's count from its switch cycle until its credit returns, and a fall
+// of rx_live releases every held head at once.
 module kz_output_port
   import kz_pkg::*;
 #(
@@ -7,18 +15,18 @@ module kz_output_port
   parameter type         credit_t  = kz_credit_t,
   parameter int unsigned PortIndex = 0
 ) (
-  input  logic                            clk_i,
-  input  logic                            rst_ni,
-  input  flit_t                           flit_i,
-  input  kz_xbar_sel_t                    sel_i,
-  output flit_t                           flit_o,
-  input  credit_t                         credit_i,
-  input  logic                            rx_live_i,
-  input  logic                            tx_live_i,
-  input  logic             [NumLanes-1:0] credit_take_i,
-  output kz_credit_state_t                credit_state_o,
-  output kz_resident_delta_t              count_o,
-  output kz_out_events_t                  events_o
+  input  logic                              clk_i,
+  input  logic                              rst_ni,
+  input  flit_t                             flit_i,
+  input  kz_xbar_sel_t                      sel_i,
+  output flit_t                             flit_o,
+  input  credit_t                           credit_i,
+  input  logic                              rx_live_i,
+  input  logic                              tx_live_i,
+  input  logic               [NumLanes-1:0] credit_take_i,
+  output kz_credit_state_t                  credit_state_o,
+  output kz_resident_delta_t                count_o,
+  output kz_out_events_t                    events_o
 );
 
   typedef logic [CreditWidth-1:0] count_t;
@@ -33,27 +41,42 @@ module kz_output_port
   };
 
   flit_t                 flit_q;
+  logic                  discard_q;
   count_t [NumLanes-1:0] count_q;
   flit_t                 flit_d;
+  logic                  discard_d;
+  logic                  discard;
   count_t [NumLanes-1:0] count_without_take;
   count_t [NumLanes-1:0] count_with_take;
   count_t [NumLanes-1:0] count_d;
 
-  // Output register, nothing is sent while the link is down
+  // Output register. The valid bit is kept only for a flit that may be sent,
+  // and the register is sent only while tx_live is still high.
   always_comb begin
     flit_d = flit_i;
-    flit_d.valid = flit_i.valid && tx_live_i;
+    flit_d.valid = flit_i.valid && !sel_i.drain && tx_live_i;
+    discard_d = flit_i.valid && (sel_i.drain || !tx_live_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flit_q <= '0;
+      flit_q    <= '0;
+      discard_q <= 1'b0;
     end else begin
-      flit_q <= flit_d;
+      flit_q    <= flit_d;
+      discard_q <= discard_d;
     end
   end
 
-  assign flit_o = flit_q;
+  always_comb begin
+    flit_o = flit_q;
+    flit_o.valid = flit_q.valid && tx_live_i;
+  end
+
+  // Discarded flits, one a cycle at most
+  assign discard = discard_q || (flit_q.valid && !tx_live_i);
+  assign events_o.drain_flit = discard;
+  assign events_o.drain_packet = discard && flit_q.tail;
 
   // Credit counters, held at zero while the link is down. The take arrives
   // late from the allocator, so both outcomes are formed first and the take
@@ -81,13 +104,160 @@ module kz_output_port
 
   assign credit_state_o.count = count_q;
 
-  // Drain and held-head counting, not yet driven
-  /* verilator lint_off UNUSEDSIGNAL */
-  kz_xbar_sel_t sel_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign sel_unused = sel_i;
-  assign count_o = '0;
-  assign events_o = '0;
+  // Held heads
+  if (IsLocal) begin : g_local
+    // Ejection is delivery, so port 0 holds nothing
+    /* verilator lint_off UNUSEDSIGNAL */
+    kz_xbar_sel_t sel_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+    assign sel_unused = sel_i;
+    assign count_o = '0;
+  end else begin : g_network
+    localparam int unsigned NumHeld = EscapeDepth + ControlDepth;
+    localparam int unsigned HeldWidth = $clog2(NumHeld + 1);
+
+    typedef struct packed {
+      logic counted;
+      logic bank;
+    } marker_t;
+
+    // Only the escape and control lanes carry bound heads
+    localparam int unsigned NumQueues = 2;
+    localparam lane_e [NumQueues-1:0] QueueLane = {LaneControl, LaneEscape};
+    localparam int unsigned MaxDepth = (EscapeDepth > ControlDepth) ? EscapeDepth : ControlDepth;
+    localparam int unsigned PtrWidth = (MaxDepth > 1) ? $clog2(MaxDepth) : 1;
+
+    logic [NumQueues-1:0]                returned_q;
+    count_t [NumQueues-1:0]              advertised_q;
+    marker_t [NumQueues-1:0][MaxDepth-1:0] marker_q;
+    logic [NumQueues-1:0][PtrWidth-1:0]  write_q;
+    logic [NumQueues-1:0][PtrWidth-1:0]  read_q;
+    count_t [NumQueues-1:0]              outstanding_q;
+    logic [NumBanks-1:0][HeldWidth-1:0]  held_q;
+
+    logic                                head_held;
+    logic [NumQueues-1:0]                push;
+    logic [NumQueues-1:0]                pop;
+    marker_t [NumQueues-1:0]             oldest;
+    logic [NumBanks-1:0][DeltaWidth-1:0] inc;
+    logic [NumBanks-1:0][DeltaWidth-1:0] dec;
+
+    function automatic logic [PtrWidth-1:0] next_ptr(input logic [PtrWidth-1:0] ptr,
+                                                     input int unsigned depth);
+      return (ptr == PtrWidth'(depth - 1)) ? '0 : ptr + 1'b1;
+    endfunction
+
+    // A flit leaves a marker in the cycle it crosses the switch, so that a
+    // head is in its bank's count before the input port's -1 for it is seen.
+    assign head_held = flit_i.valid && flit_i.head && sel_i.bound && !sel_i.drain &&
+        (sel_i.lane == LaneEscape || sel_i.lane == LaneControl) && rx_live_i && tx_live_i;
+
+    // The far end first gives back its whole lane, credits for stale flits
+    // included, and only then the credits of flits sent since rx_live rose.
+    // The returned credit is registered to keep the link pins off the counts.
+    always_comb begin
+      for (int unsigned queue = 0; queue < NumQueues; queue++) begin
+        push[queue] = flit_i.valid && !sel_i.drain && sel_i.lane == QueueLane[queue] &&
+            rx_live_i && tx_live_i;
+        pop[queue] = returned_q[queue] && rx_live_i && advertised_q[queue] == '0;
+        oldest[queue] = marker_q[queue][read_q[queue]];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        returned_q    <= '0;
+        advertised_q  <= '0;
+        marker_q      <= '0;
+        write_q       <= '0;
+        read_q        <= '0;
+        outstanding_q <= '0;
+      end else begin
+        for (int unsigned queue = 0; queue < NumQueues; queue++) begin
+          returned_q[queue] <= credit_i.credit[QueueLane[queue]] && rx_live_i;
+          if (!rx_live_i) begin
+            advertised_q[queue]  <= LaneDepth[QueueLane[queue]];
+            write_q[queue]       <= '0;
+            read_q[queue]        <= '0;
+            outstanding_q[queue] <= '0;
+          end else begin
+            if (returned_q[queue] && advertised_q[queue] != '0) begin
+              advertised_q[queue] <= advertised_q[queue] - 1'b1;
+            end
+            if (push[queue]) begin
+              marker_q[queue][write_q[queue]] <= '{counted: head_held, bank: sel_i.bank};
+              write_q[queue] <= next_ptr(write_q[queue], LaneDepth[QueueLane[queue]]);
+            end
+            if (pop[queue]) begin
+              read_q[queue] <= next_ptr(read_q[queue], LaneDepth[QueueLane[queue]]);
+            end
+            outstanding_q[queue] <= outstanding_q[queue] + count_t'(push[queue]) -
+                count_t'(pop[queue]);
+          end
+        end
+      end
+    end
+
+    // Count changes. A drop releases all that is held, and nothing is counted
+    // or returned while rx_live is low.
+    always_comb begin
+      for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+        inc[bank] = DeltaWidth'(head_held && sel_i.bank == bank[0]);
+        dec[bank] = '0;
+        if (!rx_live_i) begin
+          dec[bank] = DeltaWidth'(held_q[bank]);
+        end else begin
+          for (int unsigned queue = 0; queue < NumQueues; queue++) begin
+            dec[bank] += DeltaWidth'(pop[queue] && oldest[queue].counted &&
+                oldest[queue].bank == bank[0]);
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_q <= '0;
+      end else begin
+        for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+          held_q[bank] <= held_q[bank] + HeldWidth'(inc[bank]) - HeldWidth'(dec[bank]);
+        end
+      end
+    end
+
+    assign count_o.inc = inc;
+    assign count_o.dec = dec;
+
+`ifndef SYNTHESIS
+    localparam bit HeldFits = NumHeld < (1 << DeltaWidth);
+
+    initial begin
+      a_held_fits :
+      assert (HeldFits)
+      else $fatal(1, "held heads do not fit the count delta");
+    end
+
+    for (genvar queue = 0; queue < NumQueues; queue++) begin : g_assert_queue
+      a_queue_room :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        push[queue] |-> outstanding_q[queue] < LaneDepth[QueueLane[queue]] || pop[queue]);
+      a_return_expected :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        returned_q[queue] && rx_live_i && advertised_q[queue] == '0
+        |-> outstanding_q[queue] != '0);
+    end
+
+    for (genvar bank = 0; bank < NumBanks; bank++) begin : g_assert_bank
+      a_held_not_negative :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        HeldWidth'(dec[bank]) <= held_q[bank]);
+      a_held_bounded :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) held_q[bank] <= HeldWidth'(NumHeld));
+      a_drop_releases :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !rx_live_i |=> held_q[bank] == '0);
+    end
+`endif
+  end
 
   // Assertions
 `ifndef SYNTHESIS
@@ -115,7 +285,15 @@ module kz_output_port
     assert property (@(posedge clk_i) disable iff (!rst_ni) !rx_live_i |=> count_q[lane] == '0);
   end
   a_send_while_live :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flit_o.valid |-> $past(tx_live_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flit_o.valid |-> tx_live_i);
+  a_drain_never_sent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sel_i.drain && flit_i.valid |=> !flit_o.valid && discard);
+  a_drain_selected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sel_i.drain |-> sel_i.valid);
+  a_sent_or_discarded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(flit_o.valid && discard));
 `endif
 
 endmodule
