@@ -3,7 +3,7 @@ module tb_allocator;
   import kz_pkg::*;
 
   localparam kz_cfg_t Cfg = KzDefaultCfg;
-  localparam int unsigned NumSeeds = 4;
+  localparam int unsigned NumSeeds = 6;
   localparam int unsigned RandomCycles = 4000;
   localparam int unsigned DrainCycles = 4000;
   localparam int unsigned FairnessCycles = 16;
@@ -75,8 +75,11 @@ module tb_allocator;
   bit live[NumPorts];
   int live_delay[NumPorts];
 
-  // Reference state of the rules
-  int blocked_count[NumPorts];
+  // Reference state of the rules. A packet has started once its head won the
+  // switch, and drains once it has started on an output that is down.
+  int blocked_count[NumPorts][NumLanes];
+  bit started[NumPorts][NumLanes];
+  bit draining[NumPorts][NumLanes];
   threshold_t previous_threshold;
   int upper_wait[NumPorts];
   int lower_wait[NumPorts];
@@ -89,9 +92,12 @@ module tb_allocator;
   bit previous_tail[NumPorts];
   logic [NumPorts-1:0][NumLanes-1:0] previous_take;
   bit previous_live[NumPorts];
+  bit previous_drain[NumPorts];
 
   // Settings of the running test
   threshold_t threshold_setting;
+  bit change_setting;
+  int change_permille;
   int cycle;
   int next_id;
   int errors;
@@ -109,8 +115,14 @@ module tb_allocator;
   logic [NumPorts-1:0][NumLanes-1:0] seen_grant;
   logic [NumPorts-1:0][NumLanes-1:0] seen_recover;
   logic [NumPorts-1:0][NumLanes-1:0] seen_take;
+  logic [NumPorts-1:0][NumLanes-1:0] seen_reroute;
+  logic [NumPorts-1:0][NumLanes-1:0] seen_timeout;
+  port_mask_t seen_drain;
   int granted_flits;
   int recoveries;
+  int reroutes;
+  int timeouts;
+  int drained_grants;
   int coincidences;
   int fairness_turns;
 
@@ -164,11 +176,13 @@ module tb_allocator;
     route = '0;
     route.lane = lane;
     route.stamp = 1'b1;
+    route.bound = rng.chance(80);
     route.bank = rng.chance(50);
     route.epoch = epoch_t'(rng.range(0, 15));
     if (rng.chance(12)) begin
       route.to_local = 1'b1;
       route.eject = rng.chance(50);
+      route.eject_cause = route.eject ? eject_cause_e'(rng.range(1, 2)) : EjectNone;
       route.ports = port_mask_t'(1 << PortLocal);
     end else begin
       legal = some_network_ports(3);
@@ -197,6 +211,37 @@ module tb_allocator;
       LaneEscape: route = escape_route(LaneEscape);
       default: route = escape_route(LaneControl);
     endcase
+    return route;
+  endfunction
+
+  // Route compute again after a reroute, on live outputs where it can
+  function automatic kz_route_t route_again(int lane, kz_route_t old);
+    kz_route_t route;
+    port_mask_t live_mask;
+    for (int out = 0; out < NumPorts; out++) begin
+      live_mask[out] = live[out];
+    end
+    if (lane == LaneAdaptive && old.lane == LaneEscape) begin
+      route = escape_route(LaneEscape);
+    end else begin
+      route = new_route(lane);
+    end
+    if (!route.to_local && (route.ports & live_mask) != '0) begin
+      route.ports = route.ports & live_mask;
+      route.down = route.down & live_mask;
+    end
+    return route;
+  endfunction
+
+  // A timed-out head goes to the local port with its cause
+  function automatic kz_route_t timeout_route(kz_route_t old);
+    kz_route_t route;
+    route = old;
+    route.ports = port_mask_t'(1 << PortLocal);
+    route.down = '0;
+    route.to_local = 1'b1;
+    route.eject = 1'b1;
+    route.eject_cause = EjectTimeout;
     return route;
   endfunction
 
@@ -247,14 +292,17 @@ module tb_allocator;
         held_vc[port][lane] = '{None, None};
         owner[port][lane] = None;
         count[port][lane] = 0;
+        blocked_count[port][lane] = 0;
+        started[port][lane] = 1'b0;
+        draining[port][lane] = 1'b0;
       end
       live[port] = 1'b1;
       live_delay[port] = 0;
-      blocked_count[port] = 0;
       upper_wait[port] = 0;
       lower_wait[port] = 0;
       previous_valid[port] = 1'b0;
       previous_live[port] = 1'b1;
+      previous_drain[port] = 1'b0;
     end
     previous_take = '0;
     previous_threshold = threshold;
@@ -293,7 +341,7 @@ module tb_allocator;
       out_live[port] = live[port];
     end
     threshold = threshold_setting;
-    epoch_change = 1'b0;
+    epoch_change = change_setting;
   endfunction
 
   // Registered selection against last cycle's grants, then ownership
@@ -313,7 +361,14 @@ module tb_allocator;
           fail($sformatf("output %0d selects input %0d, which had no grant", out, port));
           continue;
         end
-        if (!previous_take[out][xbar_sel[out].lane]) begin
+        if (xbar_sel[out].drain != previous_drain[port]) begin
+          fail($sformatf("output %0d drain %0b, the grant of input %0d had drain %0b", out,
+                         xbar_sel[out].drain, port, previous_drain[port]));
+        end
+        if (previous_drain[port] && previous_take[out] != '0) begin
+          fail($sformatf("output %0d took a credit for a drained flit", out));
+        end
+        if (!previous_drain[port] && !previous_take[out][xbar_sel[out].lane]) begin
           fail($sformatf(
                "output %0d lane %0d selected without its credit take", out, xbar_sel[out].lane));
         end
@@ -370,7 +425,8 @@ module tb_allocator;
       end
       if (xbar_sel[out].set_phase != route.down[out] || xbar_sel[out].stamp != route.stamp ||
           xbar_sel[out].epoch != route.epoch || xbar_sel[out].eject != route.eject ||
-          xbar_sel[out].eject_cause != (route.eject ? EjectLostPath : EjectNone)) begin
+          xbar_sel[out].eject_cause != (route.eject ? route.eject_cause : EjectNone) ||
+          xbar_sel[out].bound != route.bound || xbar_sel[out].bank != route.bank) begin
         fail($sformatf(
              "rewrite fields of head %0d at output %0d are wrong", previous_packet[port].id, out));
       end
@@ -418,7 +474,9 @@ module tb_allocator;
   // Grants, takes and recoveries of this cycle
   function automatic void check_grants();
     int grants;
+    int drains;
     grants = 0;
+    drains = 0;
     for (int port = 0; port < NumPorts; port++) begin
       if ($countones(grant[port]) > 1) begin
         fail($sformatf("input %0d has grants %b", port, grant[port]));
@@ -429,6 +487,14 @@ module tb_allocator;
           if (!front[port][lane].valid || (front[port][lane].head && !front[port][lane].routed))
           begin
             fail($sformatf("grant to input %0d lane %0d, which does not request", port, lane));
+          end
+          if (draining[port][lane]) begin
+            drains++;
+            if (held_vc[port][lane].port == None) begin
+              fail($sformatf("input %0d lane %0d drains without an output VC", port, lane));
+            end else if (credit_take[held_vc[port][lane].port] != '0) begin
+              fail($sformatf("drained flit of input %0d takes a credit", port));
+            end
           end
         end
       end
@@ -446,47 +512,92 @@ module tb_allocator;
         end
       end
     end
-    if (grants != $countones(credit_take)) begin
-      fail($sformatf("%0d grants but %0d credit takes", grants, $countones(credit_take)));
+    if (grants - drains != $countones(credit_take)) begin
+      fail($sformatf("%0d grants, %0d of them drained, but %0d credit takes", grants, drains,
+                     $countones(credit_take)));
+    end
+    drained_grants += drains;
+  endfunction
+
+  // Heads the detector counts: adaptive always, escape and control during a
+  // change, each only on its own route lane
+  function automatic bit blocked_head(int port, int lane);
+    kz_vc_front_t value;
+    value = front[port][lane];
+    return value.valid && value.head && value.routed && !value.route.to_local &&
+        int'(value.route.lane) == lane && (lane == LaneAdaptive || epoch_change);
+  endfunction
+
+  function automatic port_mask_t live_mask();
+    port_mask_t mask;
+    for (int out = 0; out < NumPorts; out++) begin
+      mask[out] = live[out];
+    end
+    return mask;
+  endfunction
+
+  // A head that has not started and whose every candidate is down must go
+  // back to route compute. One that holds a VC on a down output must too, and
+  // the model sees a VC only once its head is switched, so there it checks that
+  // some candidate is down.
+  function automatic void check_reroute();
+    for (int port = 0; port < NumPorts; port++) begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        kz_vc_front_t value;
+        bit shown;
+        bit must;
+        bit may;
+        value = front[port][lane];
+        shown = value.valid && value.head && value.routed && !started[port][lane];
+        must = shown && !value.route.to_local && (value.route.ports & live_mask()) == '0;
+        may = must || (shown && (candidates(value.route) & ~live_mask()) != '0);
+        if (must && !reroute[port][lane]) begin
+          fail($sformatf("input %0d lane %0d: head with every output down not rerouted", port,
+                         lane));
+        end
+        if (reroute[port][lane] && !may) begin
+          fail($sformatf("input %0d lane %0d rerouted with its outputs up", port, lane));
+        end
+        if (reroute[port][lane] && grant[port][lane]) begin
+          fail($sformatf("input %0d lane %0d rerouted and granted together", port, lane));
+        end
+        reroutes += int'(reroute[port][lane]);
+      end
     end
   endfunction
 
-  function automatic bit blocked_head(int port);
-    kz_vc_front_t value;
-    value = front[port][LaneAdaptive];
-    return value.valid && value.head && value.routed && !value.route.to_local &&
-        value.route.lane == LaneAdaptive;
-  endfunction
-
+  // Recovery on the adaptive lane, timeout on the others. A reroute goes first.
   function automatic void check_recovery();
     for (int port = 0; port < NumPorts; port++) begin
-      bit expected;
-      // The compare is registered, so it uses last cycle's threshold
-      expected = threshold != '0 && previous_threshold != '0 &&
-          blocked_count[port] >= int'(previous_threshold) && blocked_head(port) &&
-        !grant[port][LaneAdaptive];
-      if (recover[port][LaneAdaptive] != expected) begin
-        fail($sformatf(
-             "input %0d recover %0b, expected %0b (blocked %0d cycles)",
-             port,
-             recover[port][LaneAdaptive],
-             expected,
-             blocked_count[port]
-             ));
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        bit reached;
+        bit expected;
+        bit shown;
+        // The compare is registered, so it uses last cycle's threshold
+        reached = threshold != '0 && previous_threshold != '0 &&
+            blocked_count[port][lane] >= int'(previous_threshold) && blocked_head(port, lane);
+        expected = reached && !grant[port][lane] && !reroute[port][lane];
+        shown = (lane == LaneAdaptive) ? recover[port][lane] : timeout[port][lane];
+        if (shown != expected) begin
+          fail($sformatf("input %0d lane %0d %s %0b, expected %0b (blocked %0d cycles)", port,
+                         lane, (lane == LaneAdaptive) ? "recover" : "timeout", shown, expected,
+                         blocked_count[port][lane]));
+        end
+        if (reached && grant[port][lane]) begin
+          coincidences++;
+        end
       end
       if (recover[port][LaneEscape] || recover[port][LaneControl]) begin
         fail($sformatf("input %0d recovers a lane other than adaptive", port));
       end
-      if (recover[port] & grant[port]) begin
-        fail($sformatf("input %0d recovered and granted together", port));
+      if (timeout[port][LaneAdaptive]) begin
+        fail($sformatf("input %0d times out its adaptive lane", port));
+      end
+      if ((recover[port] | timeout[port]) & grant[port]) begin
+        fail($sformatf("input %0d released and granted together", port));
       end
       recoveries += int'(recover[port][LaneAdaptive]);
-      if (threshold != '0 && previous_threshold != '0 &&
-          blocked_count[port] >= int'(previous_threshold) && blocked_head(
-          port
-        ) && grant[port][LaneAdaptive]) begin
-        coincidences++;
-      end
+      timeouts += $countones(timeout[port]);
     end
   endfunction
 
@@ -495,7 +606,7 @@ module tb_allocator;
     vc_t vc;
     vc = held_vc[port][lane];
     return front[port][lane].valid && !front[port][lane].head && vc.port != None &&
-        live[vc.port] && count[vc.port][vc.lane] > 0;
+        (draining[port][lane] || (live[vc.port] && count[vc.port][vc.lane] > 0));
   endfunction
 
   function automatic void check_priority();
@@ -546,8 +657,10 @@ module tb_allocator;
     for (int port = 0; port < NumPorts; port++) begin
       previous_valid[port] = grant[port] != '0;
       previous_live[port]  = live[port];
+      previous_drain[port] = 1'b0;
       for (int lane = 0; lane < NumLanes; lane++) begin
         if (grant[port][lane]) begin
+          previous_drain[port]  = draining[port][lane];
           previous_lane[port]   = lane;
           previous_packet[port] = queue[port][lane][0];
           previous_head[port]   = front[port][lane].head;
@@ -560,10 +673,30 @@ module tb_allocator;
 
     // Blocked counters
     for (int port = 0; port < NumPorts; port++) begin
-      if (blocked_head(port) && !grant[port][LaneAdaptive] && !recover[port][LaneAdaptive]) begin
-        blocked_count[port] = (blocked_count[port] < MaxCount) ? blocked_count[port] + 1 : MaxCount;
-      end else begin
-        blocked_count[port] = 0;
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (blocked_head(port, lane) && !grant[port][lane] && !recover[port][lane] &&
+            !timeout[port][lane] && !reroute[port][lane]) begin
+          blocked_count[port][lane] = (blocked_count[port][lane] < MaxCount) ?
+              blocked_count[port][lane] + 1 : MaxCount;
+        end else begin
+          blocked_count[port][lane] = 0;
+        end
+      end
+    end
+
+    // Drain latch: a started packet whose output is down, until its tail
+    for (int port = 0; port < NumPorts; port++) begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        bit cut;
+        cut = started[port][lane] && held_vc[port][lane].port != None &&
+            !live[held_vc[port][lane].port];
+        if (grant[port][lane] && front[port][lane].tail) begin
+          started[port][lane]  = 1'b0;
+          draining[port][lane] = 1'b0;
+        end else begin
+          draining[port][lane] = draining[port][lane] || cut;
+          started[port][lane]  = started[port][lane] || grant[port][lane];
+        end
       end
     end
 
@@ -581,6 +714,14 @@ module tb_allocator;
         end
         if (recover[port][lane]) begin
           queue[port][lane][0].route = escape_route(LaneEscape);
+          queue[port][lane][0].ready_cycle = cycle + 1 + rng.range(1, 3);
+        end
+        if (reroute[port][lane]) begin
+          queue[port][lane][0].route = route_again(lane, queue[port][lane][0].route);
+          queue[port][lane][0].ready_cycle = cycle + 1 + rng.range(1, 3);
+        end
+        if (timeout[port][lane]) begin
+          queue[port][lane][0].route = timeout_route(queue[port][lane][0].route);
           queue[port][lane][0].ready_cycle = cycle + 1 + rng.range(1, 3);
         end
         body_gap[port][lane] = rng.chance(gap_percent);
@@ -629,6 +770,14 @@ module tb_allocator;
     seen_grant = grant;
     seen_recover = recover;
     seen_take = credit_take;
+    seen_reroute = reroute;
+    seen_timeout = timeout;
+    for (int out = 0; out < NumPorts; out++) begin
+      seen_drain[out] = xbar_sel[out].valid && xbar_sel[out].drain;
+    end
+    if (change_permille != 0 && int'(rng.next() % 1000) < change_permille) begin
+      change_setting = !change_setting;
+    end
     cycle++;
     if (arrivals_on) begin
       random_arrivals();
@@ -641,11 +790,12 @@ module tb_allocator;
     #4;
     check_selection();
     check_grants();
+    check_reroute();
     check_recovery();
     check_priority();
     if (trace) begin
-      $display("trace %0d grant %h recover %h take %h live %b", cycle, grant, recover, credit_take,
-               out_live);
+      $display("trace %0d grant %h recover %h reroute %h timeout %h take %h live %b change %b",
+               cycle, grant, recover, reroute, timeout, credit_take, out_live, epoch_change);
     end
     advance();
   endtask
@@ -665,6 +815,8 @@ module tb_allocator;
 
   function automatic void quiet_settings();
     arrivals_on = 1'b0;
+    change_setting = 1'b0;
+    change_permille = 0;
     gap_percent = 0;
     toggle_permille = 0;
     return_min = 1;
@@ -683,10 +835,12 @@ module tb_allocator;
   endfunction
 
   // Random traffic on one seed, then a drain with every link up
-  task automatic random_phase(int seed, int new_threshold, int arrivals, int toggles);
+  task automatic random_phase(int seed, int new_threshold, int arrivals, int toggles,
+                              int changes);
     int start_flits;
     rng = new(seed);
     reset_dut();
+    change_permille = changes;
     threshold_setting = threshold_t'(new_threshold);
     arrivals_on = 1'b1;
     arrival_percent = arrivals;
@@ -697,12 +851,17 @@ module tb_allocator;
     max_queue = 4;
     start_flits = granted_flits;
     recoveries = 0;
+    reroutes = 0;
+    timeouts = 0;
+    drained_grants = 0;
     coincidences = 0;
     fairness_turns = 0;
     repeat (RandomCycles) run_cycle();
 
     arrivals_on = 1'b0;
     toggle_permille = 0;
+    change_permille = 0;
+    change_setting = 1'b0;
     gap_percent = 0;
     if (threshold_setting == '0) begin
       threshold_setting = threshold_t'(16);
@@ -724,6 +883,14 @@ module tb_allocator;
     $display(
       "seed %0d: threshold %0d, %0d flits, %0d recoveries, %0d grants at the threshold, %0d adaptive turns",
       seed, new_threshold, granted_flits - start_flits, recoveries, coincidences, fairness_turns);
+    $display("seed %0d: %0d reroutes, %0d timeouts, %0d drained flits", seed, reroutes, timeouts,
+             drained_grants);
+    if (toggles != 0 && (reroutes == 0 || drained_grants == 0)) begin
+      fail($sformatf("seed %0d: link drops made no reroute or drain", seed));
+    end
+    if (changes != 0 && new_threshold != 0 && timeouts == 0) begin
+      fail($sformatf("seed %0d: no timeout during changes", seed));
+    end
   endtask
 
   function automatic kz_route_t adaptive_to(port_mask_t ports);
@@ -998,6 +1165,267 @@ module tb_allocator;
     refill(2);
   endtask
 
+  // Links in the directed tests
+  function automatic void link_down(int out);
+    live[out] = 1'b0;
+    live_delay[out] = 0;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      returns[out][lane].delete();
+      count[out][lane] = 0;
+    end
+  endfunction
+
+  function automatic void link_back(int out);
+    live[out] = 1'b1;
+    live_delay[out] = 0;
+    refill(out);
+  endfunction
+
+  function automatic int drained_at(int out);
+    return int'(seen_drain[out]);
+  endfunction
+
+  // A five-flit packet loses its output one or two cycles after its head won
+  // the switch (head in the crossbar stage, or in the output register). The
+  // drain starts in the cycle after the drop and the body goes without credits.
+  task automatic drop_after_head(int delay);
+    int head_cycle;
+    int drop_cycle;
+    int first_drain;
+    int drained;
+    rng = new(110 + delay);
+    reset_dut();
+    quiet_settings();
+    threshold_setting = threshold_t'(0);
+    push_packet(1, LaneAdaptive, 5, adaptive_to(port_mask_t'(1 << 3)), 0);
+    head_cycle = None;
+    for (int i = 0; i < 4 && head_cycle == None; i++) begin
+      run_cycle();
+      if (seen_grant[1][LaneAdaptive]) begin
+        head_cycle = cycle - 1;
+      end
+    end
+    if (head_cycle == None) begin
+      fail("head did not start");
+    end
+    repeat (delay - 1) run_cycle();
+    link_down(3);
+    drop_cycle = cycle;
+    first_drain = None;
+    drained = 0;
+    for (int i = 0; i < 20; i++) begin
+      run_cycle();
+      if (seen_grant[1][LaneAdaptive]) begin
+        if (first_drain == None) begin
+          first_drain = cycle - 1;
+        end
+        if (seen_take != '0) begin
+          fail("drained flit took a credit");
+        end
+      end
+      drained += drained_at(3);
+    end
+    if (first_drain != drop_cycle + 1) begin
+      fail($sformatf("drop %0d cycles after the head: drain began %0d cycles after the drop",
+                     delay, first_drain - drop_cycle));
+    end
+    if (drained != 4 - (delay - 1)) begin
+      fail($sformatf("drop %0d cycles after the head: %0d flits drained, expected %0d", delay,
+                     drained, 4 - (delay - 1)));
+    end
+    if (!model_empty()) begin
+      fail("drained packet still holds its VC");
+    end
+    link_back(3);
+    push_packet(2, LaneAdaptive, 2, adaptive_to(port_mask_t'(1 << 3)), 0);
+    for (int i = 0; i < 10 && !model_empty(); i++) begin
+      run_cycle();
+    end
+    if (!model_empty()) begin
+      fail("output VC not free after the drain");
+    end
+  endtask
+
+  task automatic test_drop_after_head();
+    drop_after_head(1);
+    drop_after_head(2);
+  endtask
+
+  // A head holds output 3 (more credits than output 4) but loses the input
+  // stage to an escape stream. Output 3 drops: the head is rerouted in the
+  // drop cycle although output 4 is up, and output 3's VC is free again.
+  task automatic test_drop_allocated();
+    int reroute_cycle;
+    int drop_cycle;
+    bit other_left;
+    rng = new(120);
+    reset_dut();
+    quiet_settings();
+    return_min = 2;
+    return_max = 4;
+    threshold_setting = threshold_t'(0);
+    count[4][LaneAdaptive] = 5;
+    for (int i = 0; i < 3; i++) begin
+      push_packet(1, LaneEscape, 9, escape_to(port_mask_t'(1 << 2)), 0);
+    end
+    repeat (2) run_cycle();
+    push_packet(1, LaneAdaptive, 3, adaptive_to(port_mask_t'(3 << 3)), 0);
+    repeat (4) run_cycle();
+    if (seen_grant[1][LaneAdaptive] || flit_index[1][LaneAdaptive] != 0) begin
+      fail("adaptive head left before the drop");
+    end
+    link_down(3);
+    drop_cycle = cycle;
+    reroute_cycle = None;
+    for (int i = 0; i < 6; i++) begin
+      run_cycle();
+      if (seen_reroute[1][LaneAdaptive] && reroute_cycle == None) begin
+        reroute_cycle = cycle - 1;
+        queue[1][LaneAdaptive][0].route = adaptive_to(port_mask_t'(1 << 4));
+      end
+    end
+    if (reroute_cycle != drop_cycle) begin
+      fail($sformatf("allocated head rerouted %0d cycles after the drop", reroute_cycle -
+                     drop_cycle));
+    end
+
+    // Output 3 back: a head from input 5 takes its adaptive VC at once
+    link_back(3);
+    run_cycle();
+    push_packet(5, LaneAdaptive, 1, adaptive_to(port_mask_t'(1 << 3)), 0);
+    other_left = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      run_cycle();
+      other_left |= seen_grant[5][LaneAdaptive] && seen_take[3][LaneAdaptive];
+    end
+    if (!other_left) begin
+      fail("output 3 adaptive VC not freed by the reroute");
+    end
+    for (int i = 0; i < 200 && !model_empty(); i++) begin
+      run_cycle();
+    end
+    if (!model_empty()) begin
+      fail("packets left after the reroute test");
+    end
+  endtask
+
+  // The link drops in mid-packet and comes back with credits while the body
+  // still waits upstream. The rest of the packet is drained all the same, and
+  // another head waits for the tail before it takes the VC.
+  task automatic test_flap_during_drain();
+    int drained;
+    int other_cycle;
+    int tail_cycle;
+    rng = new(130);
+    reset_dut();
+    quiet_settings();
+    threshold_setting = threshold_t'(0);
+    push_packet(1, LaneAdaptive, 9, adaptive_to(port_mask_t'(1 << 3)), 0);
+    for (int i = 0; i < 4; i++) begin
+      run_cycle();
+    end
+    if (flit_index[1][LaneAdaptive] == 0) begin
+      fail("packet did not start");
+    end
+    gap_percent = 100;
+    body_gap[1][LaneAdaptive] = 1'b1;
+    run_cycle();
+    link_down(3);
+    repeat (3) run_cycle();
+    link_back(3);
+    push_packet(5, LaneAdaptive, 1, adaptive_to(port_mask_t'(1 << 3)), 0);
+    repeat (MaxDepth + 4) run_cycle();
+    if (seen_grant[5][LaneAdaptive]) begin
+      fail("second head took the VC of a draining packet");
+    end
+    gap_percent = 0;
+    drained = 0;
+    other_cycle = None;
+    tail_cycle = None;
+    for (int i = 0; i < 30; i++) begin
+      run_cycle();
+      drained += drained_at(3);
+      if (seen_grant[1][LaneAdaptive] && seen_take != '0) begin
+        fail("flit of the draining packet took a credit after the link came back");
+      end
+      if (seen_grant[1][LaneAdaptive] && queue[1][LaneAdaptive].size() == 0 &&
+          tail_cycle == None) begin
+        tail_cycle = cycle;
+      end
+      if (seen_grant[5][LaneAdaptive] && other_cycle == None) begin
+        other_cycle = cycle;
+      end
+    end
+    if (drained == 0 || tail_cycle == None || other_cycle == None || other_cycle < tail_cycle)
+    begin
+      fail($sformatf("flap: %0d drained, tail in %0d, next head in %0d", drained, tail_cycle,
+                     other_cycle));
+    end
+    if (!model_empty()) begin
+      fail("packets left after the flap test");
+    end
+  endtask
+
+  // An escape head and a control head wait without credits. Outside a change
+  // they never time out, during one they time out after the threshold. A
+  // recovered head on the adaptive lane does neither.
+  task automatic test_timeout_in_change();
+    int timeout_cycle[NumLanes];
+    int change_cycle;
+    kz_route_t route;
+    rng = new(140);
+    reset_dut();
+    quiet_settings();
+    return_min = 1000;
+    return_max = 1000;
+    threshold_setting = threshold_t'(6);
+    link_down(4);
+    run_cycle();
+    live[4] = 1'b1;
+    run_cycle();
+    push_packet(2, LaneEscape, 3, escape_to(port_mask_t'(1 << 4)), 0);
+    route = escape_to(port_mask_t'(1 << 4));
+    route.lane = LaneControl;
+    push_packet(2, LaneControl, 1, route, 0);
+    push_packet(3, LaneAdaptive, 2, escape_to(port_mask_t'(1 << 4)), 0);
+    for (int i = 0; i < 40; i++) begin
+      run_cycle();
+      if (seen_timeout != '0 || seen_recover != '0) begin
+        fail("head released outside a change");
+      end
+    end
+    change_setting = 1'b1;
+    change_cycle = cycle;
+    timeout_cycle = '{None, None, None};
+    for (int i = 0; i < 20; i++) begin
+      run_cycle();
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (seen_timeout[2][lane] && timeout_cycle[lane] == None) begin
+          timeout_cycle[lane] = cycle - 1;
+        end
+      end
+      if (seen_timeout[3] != '0 || seen_recover[3] != '0) begin
+        fail("recovered head released again");
+      end
+    end
+    for (int lane = LaneEscape; lane <= LaneControl; lane++) begin
+      if (timeout_cycle[lane] != change_cycle + 6) begin
+        fail($sformatf("lane %0d timed out %0d cycles into the change, expected 6", lane,
+                       timeout_cycle[lane] - change_cycle));
+      end
+    end
+    change_setting = 1'b0;
+    return_min = 1;
+    return_max = 4;
+    refill(4);
+    for (int i = 0; i < 100 && !model_empty(); i++) begin
+      run_cycle();
+    end
+    if (!model_empty()) begin
+      fail("packets left after the timeout test");
+    end
+  endtask
+
   // Heads for the local port are never counted as blocked. The egress
   // credits run out first, then a local head waits far past its threshold.
   task automatic test_local_not_counted();
@@ -1049,17 +1477,21 @@ module tb_allocator;
     fairness_turns = 0;
     rst_n = 1'b0;
     threshold_setting = '0;
+    change_setting = 1'b0;
+    change_permille = 0;
     rng = new(1);
     quiet_settings();
     max_queue = 4;
     arrival_percent = 0;
 
     for (int seed = 1; seed <= NumSeeds; seed++) begin
-      case (seed % 4)
-        0: random_phase(seed, 0, 20, 0);
-        1: random_phase(seed, 12, 25, 2);
-        2: random_phase(seed, 3, 40, 2);
-        default: random_phase(seed, 40, 10, 0);
+      case (seed % 6)
+        0: random_phase(seed, 0, 20, 0, 0);
+        1: random_phase(seed, 12, 25, 2, 0);
+        2: random_phase(seed, 3, 40, 2, 5);
+        3: random_phase(seed, 40, 10, 0, 0);
+        4: random_phase(seed, 20, 35, 6, 3);
+        default: random_phase(seed, 8, 30, 4, 10);
       endcase
     end
     test_streaming();
@@ -1068,6 +1500,10 @@ module tb_allocator;
     test_fairness();
     test_credit_choice();
     test_local_not_counted();
+    test_drop_after_head();
+    test_drop_allocated();
+    test_flap_during_drain();
+    test_timeout_in_change();
 
     if (errors == 0) begin
       $display("TEST PASSED");
