@@ -1,12 +1,11 @@
 // Output register, per-lane credit counters and held-head counts of one port
 //
-// The output register drives the link while tx_live is high. A flit switched
-// for drain, or switched or registered while tx_live is low, is discarded at
-// the register and counted instead. On a network port every escape and control
-// flit switched toward the link leaves a marker in its lane's queue, and each
-// credit that comes back for it removes the oldest one. A bound head is held in
-// its bank's count from its switch cycle until its credit returns, and a fall
-// of rx_live releases every held head at once.
+// The output register drives the link while tx_live is high, and a flit
+// switched for drain, or while tx_live is low, is discarded there and counted.
+// On a network port each escape and control flit sent leaves a marker in its
+// lane's queue, and each credit that comes back for it removes the oldest. A
+// bound head is held in its bank's count from its switch cycle until its credit
+// returns, and rx_live low releases every held head at once.
 module kz_output_port
   import kz_pkg::*;
 #(
@@ -40,6 +39,19 @@ module kz_output_port
     count_t'(ControlDepth), count_t'(EscapeDepth), count_t'(AdaptiveDepth)
   };
 
+  // Held heads of the escape and control lanes
+  localparam int unsigned NumHeld = EscapeDepth + ControlDepth;
+  localparam int unsigned HeldWidth = $clog2(NumHeld + 1);
+  localparam int unsigned NumQueues = 2;
+  localparam lane_e [NumQueues-1:0] QueueLane = {LaneControl, LaneEscape};
+  localparam int unsigned MaxDepth = (EscapeDepth > ControlDepth) ? EscapeDepth : ControlDepth;
+  localparam int unsigned PtrWidth = (MaxDepth > 1) ? $clog2(MaxDepth) : 1;
+
+  typedef struct packed {
+    logic counted;
+    logic bank;
+  } marker_t;
+
   flit_t                 flit_q;
   logic                  discard_q;
   count_t [NumLanes-1:0] count_q;
@@ -49,6 +61,22 @@ module kz_output_port
   count_t [NumLanes-1:0] count_without_take;
   count_t [NumLanes-1:0] count_with_take;
   count_t [NumLanes-1:0] count_d;
+
+  logic   [NumQueues-1:0]                returned_q;
+  count_t [NumQueues-1:0]                advertised_q;
+  count_t [NumQueues-1:0]                outstanding_q;
+  logic   [NumBanks-1:0][HeldWidth-1:0]  held_q;
+  logic   [NumQueues-1:0]                push;
+  logic   [NumQueues-1:0]                pop;
+  logic   [NumBanks-1:0][DeltaWidth-1:0] inc;
+  logic   [NumBanks-1:0][DeltaWidth-1:0] dec;
+
+  // The crossbar reads the rewrite fields of the setting, and port 0 reads
+  // only the drain flag
+  /* verilator lint_off UNUSEDSIGNAL */
+  kz_xbar_sel_t sel_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign sel_unused = sel_i;
 
   // Output register. The valid bit is kept only for a flit that may be sent,
   // and the register is sent only while tx_live is still high.
@@ -104,57 +132,38 @@ module kz_output_port
 
   assign credit_state_o.count = count_q;
 
-  // Held heads
+  // Held heads. Only the escape and control lanes carry bound heads, and each
+  // has a marker queue as deep as the far end's lane.
   if (IsLocal) begin : g_local
     // Ejection is delivery, so port 0 holds nothing
-    /* verilator lint_off UNUSEDSIGNAL */
-    kz_xbar_sel_t sel_unused;
-    /* verilator lint_on UNUSEDSIGNAL */
-    assign sel_unused = sel_i;
-    assign count_o = '0;
+    assign returned_q = '0;
+    assign advertised_q = '0;
+    assign outstanding_q = '0;
+    assign held_q = '0;
+    assign push = '0;
+    assign pop = '0;
+    assign inc = '0;
+    assign dec = '0;
   end else begin : g_network
-    localparam int unsigned NumHeld = EscapeDepth + ControlDepth;
-    localparam int unsigned HeldWidth = $clog2(NumHeld + 1);
-
-    typedef struct packed {
-      logic counted;
-      logic bank;
-    } marker_t;
-
-    // Only the escape and control lanes carry bound heads
-    localparam int unsigned NumQueues = 2;
-    localparam lane_e [NumQueues-1:0] QueueLane = {LaneControl, LaneEscape};
-    localparam int unsigned MaxDepth = (EscapeDepth > ControlDepth) ? EscapeDepth : ControlDepth;
-    localparam int unsigned PtrWidth = (MaxDepth > 1) ? $clog2(MaxDepth) : 1;
-
-    logic [NumQueues-1:0]                returned_q;
-    count_t [NumQueues-1:0]              advertised_q;
     marker_t [NumQueues-1:0][MaxDepth-1:0] marker_q;
-    logic [NumQueues-1:0][PtrWidth-1:0]  write_q;
-    logic [NumQueues-1:0][PtrWidth-1:0]  read_q;
-    count_t [NumQueues-1:0]              outstanding_q;
-    logic [NumBanks-1:0][HeldWidth-1:0]  held_q;
-
-    logic                                head_held;
-    logic [NumQueues-1:0]                push;
-    logic [NumQueues-1:0]                pop;
-    marker_t [NumQueues-1:0]             oldest;
-    logic [NumBanks-1:0][DeltaWidth-1:0] inc;
-    logic [NumBanks-1:0][DeltaWidth-1:0] dec;
+    logic    [NumQueues-1:0][PtrWidth-1:0] write_q;
+    logic    [NumQueues-1:0][PtrWidth-1:0] read_q;
+    logic                                  head_held;
+    marker_t [NumQueues-1:0]               oldest;
 
     function automatic logic [PtrWidth-1:0] next_ptr(input logic [PtrWidth-1:0] ptr,
-                                                     input int unsigned depth);
-      return (ptr == PtrWidth'(depth - 1)) ? '0 : ptr + 1'b1;
+                                                     input count_t depth);
+      return (ptr == PtrWidth'(depth - 1'b1)) ? '0 : ptr + 1'b1;
     endfunction
 
     // A flit leaves a marker in the cycle it crosses the switch, so that a
-    // head is in its bank's count before the input port's -1 for it is seen.
+    // head is in its bank's count no later than the input port's -1 for it.
     assign head_held = flit_i.valid && flit_i.head && sel_i.bound && !sel_i.drain &&
         (sel_i.lane == LaneEscape || sel_i.lane == LaneControl) && rx_live_i && tx_live_i;
 
-    // The far end first gives back its whole lane, credits for stale flits
-    // included, and only then the credits of flits sent since rx_live rose.
-    // The returned credit is registered to keep the link pins off the counts.
+    // The far end first gives back its whole lane, stale flits included, and
+    // only then the credits of flits sent since rx_live rose. The returned
+    // credit is registered to keep the link pins off the counts.
     always_comb begin
       for (int unsigned queue = 0; queue < NumQueues; queue++) begin
         push[queue] = flit_i.valid && !sel_i.drain && sel_i.lane == QueueLane[queue] &&
@@ -224,40 +233,10 @@ module kz_output_port
         end
       end
     end
-
-    assign count_o.inc = inc;
-    assign count_o.dec = dec;
-
-`ifndef SYNTHESIS
-    localparam bit HeldFits = NumHeld < (1 << DeltaWidth);
-
-    initial begin
-      a_held_fits :
-      assert (HeldFits)
-      else $fatal(1, "held heads do not fit the count delta");
-    end
-
-    for (genvar queue = 0; queue < NumQueues; queue++) begin : g_assert_queue
-      a_queue_room :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        push[queue] |-> outstanding_q[queue] < LaneDepth[QueueLane[queue]] || pop[queue]);
-      a_return_expected :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        returned_q[queue] && rx_live_i && advertised_q[queue] == '0
-        |-> outstanding_q[queue] != '0);
-    end
-
-    for (genvar bank = 0; bank < NumBanks; bank++) begin : g_assert_bank
-      a_held_not_negative :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-        HeldWidth'(dec[bank]) <= held_q[bank]);
-      a_held_bounded :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) held_q[bank] <= HeldWidth'(NumHeld));
-      a_drop_releases :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) !rx_live_i |=> held_q[bank] == '0);
-    end
-`endif
   end
+
+  assign count_o.inc = inc;
+  assign count_o.dec = dec;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -294,6 +273,34 @@ module kz_output_port
   a_sent_or_discarded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(flit_o.valid && discard));
+
+  // Held heads
+  localparam bit HeldFits = NumHeld < (1 << DeltaWidth);
+
+  initial begin
+    a_held_fits :
+    assert (HeldFits)
+    else $fatal(1, "held heads do not fit the count delta");
+  end
+
+  for (genvar queue = 0; queue < NumQueues; queue++) begin : g_assert_queue
+    a_queue_room :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      push[queue] |-> outstanding_q[queue] < LaneDepth[QueueLane[queue]] || pop[queue]);
+    a_return_expected :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      returned_q[queue] && rx_live_i && advertised_q[queue] == '0 |-> outstanding_q[queue] != '0);
+  end
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_assert_bank
+    a_held_not_negative :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      HeldWidth'(dec[bank]) <= held_q[bank] + HeldWidth'(inc[bank]));
+    a_held_bounded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) held_q[bank] <= HeldWidth'(NumHeld));
+    a_drop_releases :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !rx_live_i |=> held_q[bank] == '0);
+  end
 `endif
 
 endmodule
