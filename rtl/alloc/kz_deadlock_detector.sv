@@ -1,13 +1,12 @@
 // Blocked-head counters of the input VCs
 //
-// A counter runs while its input VC shows a routed head bound for another
-// router on the lane's own route lane and that head gets no switch grant. The
-// threshold compare is registered, and the head is released in a later cycle in
-// which it again has no grant, so a head that wins the switch always leaves on
-// the VC it holds. Adaptive heads are recovered. Escape and control heads are
-// counted only while armed_i is set and then time out. Heads for the local
-// port are never counted, and an adaptive lane carrying a recovered head (route
-// lane escape) is not counted either.
+// A counter runs while its input VC shows a routed head for another router on
+// the lane's own route lane and that head gets no switch grant, on the escape
+// and control lanes only while armed_i is set. The threshold compare is
+// registered, and the head is released (adaptive recovery, escape and control
+// timeout) in a later cycle in which it again has no grant, so a head that wins
+// the switch always leaves on the VC it holds. A recovered head on the adaptive
+// lane (route lane escape) and heads for the local port are never counted.
 module kz_deadlock_detector
   import kz_pkg::*;
 (

@@ -1,17 +1,13 @@
 // Output choice and output-VC allocation
 //
-// A routed head without an output VC picks one output from its candidate set:
-// the live outputs whose VC on the packet's lane is free and has a credit, and
-// among them the one ranked first by a credit ranking registered the cycle
-// before. The pick is therefore a masked select with no compare in the path.
-// Every output VC then grants one of its requesters round-robin, and we keep the
-// output VC of each input VC from that grant to the tail's switch grant or to a
-// recovery of the head.
-//
-// A dead output ends the wait of the packets that use it. A packet whose head
-// has been switched drains: its lane asks for the switch without a credit until
-// the tail has been switched, so the output port can discard the rest. A head
-// that has not been switched is sent back to route compute and lets its VC go.
+// A routed head without an output VC picks, among the live outputs whose VC on
+// its lane is free and has a credit, the one ranked first by a credit ranking
+// registered the cycle before, so the pick is a masked select with no compare.
+// Every output VC grants one of its requesters round-robin, and the input VC
+// keeps it until its tail is switched or its head is released (recovery,
+// reroute or timeout). When an output goes down, a packet whose head has been
+// switched there drains without credits up to its tail, and a head that has
+// not been switched is rerouted and lets its VC go.
 module kz_vc_alloc
   import kz_pkg::*;
 (
@@ -419,7 +415,8 @@ module kz_vc_alloc
         held_vc_q[port][lane]
       ));
       a_route_lane_legal :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) head_shown[port][lane] |-> lane_legal);
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        head_shown[port][lane] |-> lane_legal);
       a_no_discard_shown :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         head_shown[port][lane] |-> !front_i[port][lane].route.discard);
