@@ -73,7 +73,6 @@ package kz_pkg;
     int unsigned ControlDepth;
     int unsigned EgressAdaptiveDepth;
     int unsigned EgressEscapeDepth;
-    int unsigned EgressControlDepth;
     int unsigned LinkHoldCycles;
     int unsigned LinkSettleCycles;
     int unsigned MailboxDepth;
@@ -88,7 +87,6 @@ package kz_pkg;
     ControlDepth:        1,
     EgressAdaptiveDepth: 16,
     EgressEscapeDepth:   10,
-    EgressControlDepth:  1,
     LinkHoldCycles:      32,
     LinkSettleCycles:    16,
     MailboxDepth:        4,

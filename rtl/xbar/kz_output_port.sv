@@ -34,7 +34,7 @@ module kz_output_port
   localparam bit IsLocal = PortIndex == PortLocal;
   localparam int unsigned AdaptiveDepth = IsLocal ? Cfg.EgressAdaptiveDepth : Cfg.AdaptiveDepth;
   localparam int unsigned EscapeDepth = IsLocal ? Cfg.EgressEscapeDepth : Cfg.EscapeDepth;
-  localparam int unsigned ControlDepth = IsLocal ? Cfg.EgressControlDepth : Cfg.ControlDepth;
+  localparam int unsigned ControlDepth = IsLocal ? Cfg.MailboxDepth : Cfg.ControlDepth;
   localparam count_t [NumLanes-1:0] LaneDepth = {
     count_t'(ControlDepth), count_t'(EscapeDepth), count_t'(AdaptiveDepth)
   };

@@ -131,7 +131,7 @@ module tb_allocator;
       case (lane)
         LaneAdaptive: return Cfg.EgressAdaptiveDepth;
         LaneEscape:   return Cfg.EgressEscapeDepth;
-        default:      return Cfg.EgressControlDepth;
+        default:      return Cfg.MailboxDepth;
       endcase
     end
     case (lane)

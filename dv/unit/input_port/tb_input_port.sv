@@ -43,7 +43,6 @@ module tb_input_port;
       ControlDepth: KzDefaultCfg.ControlDepth,
       EgressAdaptiveDepth: KzDefaultCfg.EgressAdaptiveDepth,
       EgressEscapeDepth: KzDefaultCfg.EgressEscapeDepth,
-      EgressControlDepth: KzDefaultCfg.EgressControlDepth,
       LinkHoldCycles: KzDefaultCfg.LinkHoldCycles,
       LinkSettleCycles: KzDefaultCfg.LinkSettleCycles,
       MailboxDepth: KzDefaultCfg.MailboxDepth,

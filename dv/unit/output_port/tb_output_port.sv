@@ -9,10 +9,9 @@ module tb_output_port;
     ControlDepth: 1,
     EgressAdaptiveDepth: 12,
     EgressEscapeDepth: 6,
-    EgressControlDepth: 2,
     LinkHoldCycles: 32,
     LinkSettleCycles: 16,
-    MailboxDepth: 4,
+    MailboxDepth: 2,
     EventDepth: 16,
     DetourTable: 1'b1,
     ControlRelay: 1'b1
@@ -126,7 +125,7 @@ module tb_output_port;
       case (lane)
         0:       return Cfg.EgressAdaptiveDepth;
         1:       return Cfg.EgressEscapeDepth;
-        default: return Cfg.EgressControlDepth;
+        default: return Cfg.MailboxDepth;
       endcase
     end
     case (lane)
