@@ -3,10 +3,12 @@ Kolwezi-RTR interface specification
 
 Kolwezi-RTR is a seven-port wormhole router for a 3D torus of up to 16 x 16 x 16
 nodes. Six network ports face link-layer controllers, and port 0 faces the local
-node through AXI4-Stream. Each network port carries an adaptive virtual channel,
-an escape virtual channel and a one-slot control lane, all with credit flow
-control. This page gives everything that is visible at the ports and registers.
-Unit internals are described in "Kolwezi-RTR microarchitecture".
+node through AXI4-Stream and an APB register block. Each network port carries an
+adaptive virtual channel, an escape virtual channel and a one-slot control lane,
+all with credit flow control. Firmware exchanges one-flit control messages over
+the control lane through a mailbox in the registers. This page gives everything
+that is visible at the ports and registers. Unit internals are described in
+"Kolwezi-RTR microarchitecture".
 
 The routing algorithm is Detour-UD, from "Dynamic Fault-Tolerance of an Adaptive
 Router for Parallel Computers", section 3. Packets route minimal and fully
@@ -35,8 +37,8 @@ sizes.
    * - ``ControlDepth``
      - 1
      - control lane buffer per input port
-   * - ``EgressAdaptiveDepth``, ``EgressEscapeDepth``, ``EgressControlDepth``
-     - 16, 10, 1
+   * - ``EgressAdaptiveDepth``, ``EgressEscapeDepth``
+     - 16, 10
      - egress buffers toward the local node
    * - ``LinkHoldCycles``
      - 32
@@ -122,7 +124,7 @@ index ``i`` of the ``net_*`` ports is network port ``i+1``.
    * - ``irq_o``
      - out
      - logic
-     - interrupt, held low in this release
+     - interrupt, active high, from a register
 
 Flits
 -----
@@ -154,9 +156,10 @@ A flit (``kz_flit_t``) has these fields.
      - 128
      - header and payload on a head flit, payload otherwise
 
-A packet is 1 to 9 flits on one lane. The head flit carries the header in data
-bits 47:0 and payload above it. The router rewrites only the hop count, the
-phase, the epoch and the ejection cause, and never touches payload or body flits.
+A packet is 1 to 9 flits on one lane, and a control message is one flit. The
+head flit carries the header in data bits 47:0 and payload above it. The router
+rewrites only the hop count, the phase, the epoch and the ejection cause, and
+never touches payload or body flits.
 
 .. list-table::
    :header-rows: 1
@@ -209,11 +212,15 @@ network port. The credit round trip is about 2L + 6 cycles for a link latency of
 L, so with L from 4 to 6 the adaptive lane runs at full rate, one escape lane
 reaches 10/18 to 10/14 of the link and the control lane one flit per round trip.
 
+Port 0's output lanes count the egress buffers (16 adaptive, 10 escape) and
+the mailbox receive FIFO (``MailboxDepth`` control flits).
+
 The link layer raises and drops ``link_up`` at both ends. The two ends may see a
 change up to 8 cycles apart (the specification's maximum skew), and every drop
 must be seen at both ends. The link layer holds ``link_up`` low at both ends
 while either end's ``net_ready_o`` is low. Flits and credits in flight when a link
-drops are lost.
+drops are lost, and the router closes the packets that a drop cuts as described
+under Link faults.
 
 A port ignores flits and credits on its link until ``link_up`` has been high for
 more than ``LinkHoldCycles`` cycles without a break, and it sends flits and
@@ -236,9 +243,10 @@ is returned, because the sender had none).
 Routing
 -------
 
-Route compute gives each head a set of candidate (output port, lane) pairs. The
-allocator picks one at the last moment, among live outputs, preferring the one
-with the most credits.
+Route compute gives each head a set of candidate (output port, lane) pairs. Only
+outputs whose port is sending are candidates. The allocator picks one at the
+last moment, among outputs that are still sending, preferring the one with the
+most credits.
 
 1. A head whose destination is this node goes to port 0 on the lane it arrived
    on. This is checked first on every lane, and such a head is never counted as
@@ -247,43 +255,86 @@ with the most credits.
    the escape lane (below). A budget of 0 disables this.
 3. An adaptive head at a router inside a fault region (the current bank's
    region flag) takes the detour mask of the current bank's entry for its
-   destination, masked by live links, on the adaptive lane. An empty set leaves
-   it waiting for the deadlock detector.
+   destination, masked by the live links, on the adaptive lane. When that set
+   is empty, the head is recovered at once.
 4. Any other adaptive head takes every minimal direction in each dimension on the
-   adaptive lane, both directions when the offset is exactly k/2. A dimension
-   with radix 1 is absent.
-5. An escape or control head takes the up*/down* entry of the live bank whose
-   epoch equals its stamp. In the up phase the up and down masks are legal, in
-   the down phase only the down mask. Taking a port of the down mask sets the
-   phase bit as the head leaves. The packet keeps its lane.
+   adaptive lane, both directions when the offset is exactly k/2, masked by the
+   live links. A dimension with radix 1 is absent. When no minimal direction is
+   live, the head is recovered at once.
+5. An escape head takes the up*/down* entry of the bank it is bound to (see
+   Tables and epochs). In the up phase the up and down masks are legal, in the
+   down phase only the down mask, and the legal set is masked by the live links.
+   Taking a port of the down mask sets the phase bit as the head leaves. The
+   packet keeps its lane.
+6. A control head follows the control-message rules below.
 
 Recovery routes an adaptive head with the current bank's up*/down* entry on the
-escape lane, in the up phase. The bank and epoch read are kept with the packet,
-so the epoch stamp and the phase come from the same bank even if a commit lands
-before the head leaves. The packet stays on escape lanes to its destination.
+escape lane, in the up phase, and binds it to that bank. The bank and epoch read
+are kept with the packet, so the epoch stamp and the phase come from the same
+bank even if a commit lands before the head leaves. The packet stays on escape
+lanes to its destination. A recovery at once in rules 3 and 4 is counted with
+the recoveries after the blocked-head threshold.
 
 A head that goes through a table lookup whose destination is marked in the
 dead-node bitmap is discarded at the input port, one flit per cycle, and counted.
-An escape head with no legal live output, or whose epoch matches no live bank, or
-a recovering head with no current bank, is ejected to port 0 with the lost escape
-path cause, and counted as an ejection.
+An escape or control head with no legal live output, an escape or control head
+that needs a table and is bound to no bank, and a recovering head with no current
+bank are ejected to port 0 with the lost escape path cause and counted as
+ejections. An ejected escape packet leaves on egress, and an ejected control flit
+goes to the mailbox.
 
 The header is rewritten as a head leaves on a network port. The hop count is
-incremented (saturating at 255), the phase bit is set when the port was in the down mask, and the
-epoch is replaced by the route's epoch for packets routed by a table on the
-escape or control lane.
+incremented (saturating at 255), the phase bit is set when the port was in the
+down mask, and the epoch is replaced by the route's epoch for packets routed by a
+table on the escape or control lane. An ejected head gets its cause written.
+
+Control messages
+~~~~~~~~~~~~~~~~
+
+A control head is routed by the first of these rules that applies.
+
+1. Its destination is this node. It goes to port 0, which delivers it to the
+   mailbox.
+2. It has the neighbour bit set and arrived on a network port. It goes to the
+   mailbox.
+3. It has the neighbour bit set and came from port 0. It leaves on the port
+   named in ``nbr_port`` on the control lane, without a table lookup and without
+   being bound. When that port is not sending, or ``nbr_port`` is outside 1 to
+   6, it goes to the mailbox as an ejection with the lost escape path cause.
+4. It arrived on a network port in the build without the control relay. It goes
+   to the mailbox, and firmware forwards it.
+5. Otherwise it takes the escape entry of its bound bank on the control lane,
+   as an escape head does. With no legal live output, or bound to no bank, it
+   goes to the mailbox as an ejection with the lost escape path cause.
+
+Because rule 1 comes first, a neighbour message whose destination field names
+the sending node stays in that node's mailbox.
+
+Escape timeout during an epoch change
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While a bank is loaded or draining, escape and control heads are counted as
+blocked like adaptive heads (see Deadlock detection). A head that reaches the
+threshold is ejected to port 0 with the escape timeout cause and keeps its lane
+and its binding. An escape packet then leaves on egress for reinjection, and a
+control flit goes to the mailbox. Each timeout counts in ``CNT_TIMEOUT``.
+Outside an epoch change escape and control heads never time out.
 
 Deadlock detection
 ------------------
 
-Each adaptive input lane has a blocked counter. It counts the cycles in which its
-front packet's head has a route on the adaptive lane, is not routed to port 0,
-and gets no switch grant. A head already recovered onto the escape lane is not
-counted. Any grant and any new front packet clear it. When it has reached the
-threshold and the head gets no grant in that cycle, the head is recovered, any
-output lane it had been allocated is released, and the counter clears. A head
-never leaves on one lane while its packet is recovered onto another. A threshold
-of 0 disables recovery.
+Each input lane has a blocked counter. It counts the cycles in which its front
+packet's head has a route on the lane's own lane, is not routed to port 0, and
+gets no switch grant. The escape and control counters count only while a bank is
+loaded or draining. A head already recovered onto the escape lane is not counted
+on the adaptive lane. Any grant, any new front packet and any cycle without these
+conditions clear the counter. When it has reached the threshold and the head gets
+no grant in that cycle, an adaptive head is recovered, and an escape or control
+head is ejected with the timeout cause. Any output lane the head had been
+allocated is released, and the counter clears. With a threshold of *T*, a head
+blocked from cycle *c* on is taken in cycle *c* + *T*. A head never leaves on
+one lane while its packet is recovered onto another. A threshold of 0 disables
+both recovery and the timeout.
 
 Allocation and ordering
 -----------------------
@@ -294,9 +345,85 @@ input port picks the lane it offers to the outputs. An adaptive request that
 keeps losing that pick is offered at least once every 16 cycles, and the output's
 round-robin then serves it among the other input ports.
 An output lane belongs to one packet from its head's allocation until its tail's
-switch grant, so flits of two packets never interleave on one lane, and packets
-that take the same output lane leave in the order they were allocated. Packets on
-different lanes or outputs have no ordering.
+switch grant, or until the head is handed back for rerouting, so flits of two
+packets never interleave on one lane, and packets that take the same output lane
+leave in the order they were allocated. Packets on different lanes or outputs
+have no ordering.
+
+Link faults
+-----------
+
+A link drop cuts the packets that cross it. The router closes every packet cut
+on its own side, so a packet always ends with a tail, poisoned when flits were
+lost, and it counts what it discards. A network port stops receiving and sending
+in the cycle after ``link_up`` falls. Port 0 does the same in the cycle after
+``CTRL.enable`` clears.
+
+Receive side
+~~~~~~~~~~~~
+
+In the cycle after a port stops receiving, every lane of that port with an open
+packet closes it. When the lane still holds a flit of that packet that has not
+been switched, the last such flit becomes a poisoned tail. Otherwise the lane
+adds a poisoned tail with data 0 behind the flits already switched, which takes
+no buffer slot and returns no credit. Each closed packet counts once in
+``CNT_TRUNCATE``. A packet from port 0 that was waiting for its tail becomes
+complete with the poisoned tail. The packet then moves on like any other and is
+discarded whole at its destination's egress. Flits of the cut packet that
+arrive after the port receives again are link protocol errors.
+
+Transmit side
+~~~~~~~~~~~~~
+
+When a port stops sending in cycle *d*, every packet whose head has already been
+switched toward it is drained. Its output lane is marked at the end of cycle *d*
+and stays marked until the packet's tail has been switched, even when the link
+sends again meanwhile, so no headless flit goes out on fresh credits. The
+remaining flits are switched from cycle *d*\ +1 on without credits and discarded
+at the output register. The flit in the output register in cycle *d* is not
+sent, and a flit crossing the switch in cycle *d* is discarded in cycle *d*\ +1.
+Every discarded flit counts in ``CNT_DRAIN_FLIT``, and every discarded tail in
+``CNT_DRAIN``, so each drained packet counts once there. While the port is not
+sending, only drained packets are switched toward it.
+
+A head that holds an output lane on a port that is not sending and has not been
+switched is handed back to route compute, and the output lane is free from the
+next cycle. The same happens to a routed head without an output lane whose
+candidate ports have all stopped sending, unless it goes to port 0. Route compute
+runs again for it with the links live at that time, ahead of heads that wait for
+their first route. Escape and control heads look up their bound bank again, and
+a recovered head looks up its escape route again in the bank it is bound to. A
+head is never handed back in a cycle in which it is granted, and a handback goes
+before a recovery or a timeout of the same head in the same cycle. Escape and
+control heads therefore never wait on a dead output. They leave on another legal
+output or are ejected as a lost escape path.
+
+The table lists what a drop loses and where it is counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Traffic
+     - Outcome
+     - Counted in
+   * - flits on the link
+     - lost, and the receiving router closes their packet
+     - ``CNT_TRUNCATE`` at the receiver
+   * - credits on the link
+     - lost, and the sender's credit counters restart from zero
+     -
+   * - packet being received
+     - closed with a poisoned tail and discarded at its destination
+     - ``CNT_TRUNCATE``, then ``CNT_POISON`` at the destination
+   * - packet being sent
+     - its remaining flits are discarded
+     - ``CNT_DRAIN`` and ``CNT_DRAIN_FLIT``
+   * - head allocated to the port but not switched
+     - routed again, nothing lost
+     -
+   * - escape and control heads waiting for a credit of the port
+     - released from the resident counts
+     - the bank's event counter in ``DRAIN0`` or ``DRAIN1``
 
 Latency and throughput
 ----------------------
@@ -333,8 +460,10 @@ held. TUSER has two bits.
 
 The router fills in the header of each new packet. The source is this node
 unless ``reinject`` is set, in which case the sender's source field is kept. The
-hop count, phase, ejection cause and the neighbour and control bits are cleared,
-the epoch is the current bank's epoch, and ``reinject`` is copied from TUSER.
+hop count, phase, ejection cause, the neighbour and control bits, ``nbr_port``
+and the reserved bits are cleared, the epoch is the current bank's epoch, and
+``reinject`` is copied from TUSER. A beat accepted in cycle *a* is written only
+if ``CTRL.enable`` is still set in cycle *a*\ +1.
 
 A packet is dropped at ingress, all its beats accepted up to TLAST, when its
 destination has a coordinate at or above that dimension's radix (bad injection)
@@ -348,12 +477,35 @@ poisoned tail before it starts the new one, and counts a bad injection.
 A packet from port 0 requests an output only once its tail is in the local input
 buffer, so a sender that pauses in mid-packet holds nothing outside its own node.
 
-Egress (AXI4-Stream master) is store-and-forward per lane. A packet is presented
-only when its tail is buffered, and then streams without a gap caused by the
-network. Packets of different lanes are presented whole, round-robin. A poisoned
-packet is discarded inside the router and counted. TDATA carries the flit data
-including the rewritten header. TUSER has five bits. ``first`` is set on the
-first beat only, and the other fields are held on every beat of the packet.
+Throttling and the mailbox
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While a bank is loaded or draining, the first beat of a new packet (``first``
+set, ``reinject`` clear) is accepted only ``THROTTLE_GAP`` or more cycles after
+the previous such beat was accepted. The gap is measured from every accepted
+first beat of a new packet, outside an epoch change too and also when the packet
+is then dropped, so it holds across the start of a change. TREADY for a first
+beat depends on that beat's TUSER, so a throttled first beat sees TREADY low
+while a reinjected one can be accepted. A write to ``THROTTLE_GAP`` applies from
+the next new packet on. A gap of 0 turns throttling off. Reinjected packets and
+mailbox messages are never throttled.
+
+A mailbox message enters the control lane of port 0's input from the same input
+stage as ingress, in a cycle in which ingress writes nothing. While a message
+that has a credit waits, TREADY is low for a cycle, so the message is taken
+within two cycles at the cost of one ingress bubble.
+
+Egress
+~~~~~~
+
+Egress (AXI4-Stream master) is store-and-forward per lane, for the adaptive and
+escape lanes. Control-lane flits go to the mailbox and never reach egress. A
+packet is presented only when its tail is buffered, and then streams without a
+gap caused by the network. Packets of the two lanes are presented whole,
+round-robin. A poisoned packet is discarded inside the router and counted. TDATA
+carries the flit data including the rewritten header. TUSER has five bits.
+``first`` is set on the first beat only, and the other fields are held on every
+beat of the packet.
 
 .. list-table::
    :header-rows: 1
@@ -363,7 +515,7 @@ first beat only, and the other fields are held on every beat of the packet.
      - Meaning
    * - 4
      - ``first``
-     - first beat of a packet; a user holding an unfinished packet drops it
+     - first beat of a packet. A user holding an unfinished packet drops it.
    * - 3
      - ``reinject``
      - the packet was ejected here for reinjection (its destination is another node)
@@ -372,12 +524,29 @@ first beat only, and the other fields are held on every beat of the packet.
      - ejection cause from the header
    * - 0
      - ``control``
-     - the packet arrived on the control lane
+     - always 0
 
-The local node must accept egress traffic regardless of its own ingress progress.
-A user that reinjects ejected packets must keep storage for them that does not
-depend on ingress. The worst-case amount is part of the reinjection work that is
-not built in this release.
+Reinjection
+~~~~~~~~~~~
+
+An ejected packet leaves on egress with TUSER ``reinject`` set and its cause.
+The user sends it again on ingress with TUSER ``reinject`` set. The router keeps
+its source field and counts it in ``CNT_REINJECT`` when its head is written into
+the local input lane.
+
+The router does not wait for reinjection before it ejects more packets. Escape
+heads from other nodes keep arriving and being ejected while a path stays lost,
+and timeout ejections go on for as long as the epoch change lasts, so no finite
+amount of storage covers every case from the router's side alone. Egress
+delivers at most one flit per cycle. The input lanes can hold 7 x (16 + 10) =
+182 flits that may be ejected, and egress holds 26 more. The local node must
+follow these rules.
+
+* Accept egress traffic without ever depending on ingress progress.
+* Keep ejected packets in storage that does not depend on ingress, sized for one
+  flit per cycle over the longest time reinjection may be blocked.
+* When that storage is full, drop further ejected packets rather than stall
+  egress. They have already been counted in ``CNT_EJECT`` or ``CNT_TIMEOUT``.
 
 Control messages and the mailbox
 --------------------------------
