@@ -607,12 +607,14 @@ tail on the control lane, not poisoned, with this data.
      - ``MBOX_TX_DATA2`` bits 15:0
 
 ``MBOX_STATUS`` bit 0 (TX busy) is set while the transmit register holds a
-message. It is also set for the one cycle in which a pending fault report
-claims the free register, one cycle before the report loads. A send decided on
-the status of the cycle before still finds the register free and is loaded,
-and the report waits, so a firmware message is never lost to a report.
-Clearing ``CTRL.enable`` empties the transmit register, and a message that port
-0 had not taken is lost.
+message, and also for the one cycle in which a pending fault report claims the
+free register before it loads. A write to ``MBOX_TX_CMD`` is refused with
+PSLVERR, and sends nothing, when TX busy is set in its access cycle, while the
+router is disabled, or when the neighbour bit is set with a port outside 1 to 6.
+An accepted send reaches the mailbox in the next cycle and loads even if a
+report claimed the register in between, and the report waits, so an accepted
+message is never lost to a report. Clearing ``CTRL.enable`` empties the
+transmit register, and a message that port 0 had not taken is lost.
 
 Fault reports
 ~~~~~~~~~~~~~
@@ -651,29 +653,30 @@ Receiving
 ~~~~~~~~~
 
 Control flits that leave on port 0 are pushed into a receive FIFO of
-``MailboxDepth`` flits, which keeps all 128 data bits of each (the header
-included). ``MBOX_RX_DATA0`` to ``MBOX_RX_DATA3`` show the oldest flit and read
-0 when the FIFO is empty, and ``MBOX_RX_POP`` removes it. The FIFO keeps its
-flits while the router is disabled. A poisoned control flit is dropped before
-the FIFO.
+``MailboxDepth`` flits, which keeps all 128 data bits of each, the header
+included, so firmware sees the source, the epoch and any ejection cause.
+``MBOX_STATUS`` gives the fill and whether a flit is there. ``MBOX_RX_DATA0``
+to ``MBOX_RX_DATA3`` show the oldest flit and read 0 when the FIFO is empty. A
+write to ``MBOX_RX_POP`` removes the oldest flit in the next cycle, and is
+refused with PSLVERR when the FIFO is empty in its access cycle. Each flit
+pushed counts in ``CNT_MAILBOX``. The FIFO keeps its flits while the router is
+disabled. A poisoned control flit is dropped before the FIFO.
 
 The free slots of the FIFO are the credits of port 0's output control lane.
-They are zero while the router is disabled, are loaded with the free slots when
-enable rises, and are then returned one per cycle, one for each pop and one for
-each dropped poisoned flit. A full FIFO therefore holds control flits back in
-the input control lanes.
+Like the egress credits, they are zero while the router is disabled, and the
+free slots are advertised one per cycle after enable rises. After that, each
+pop and each dropped poisoned flit returns one credit. A full FIFO therefore
+holds control flits back in the input control lanes.
 
 Registers
 ---------
 
 The APB4 slave decodes a 12-bit byte address. Every access takes two cycles
 except bank commands and the table and bitmap data ports, which add wait states.
-PSTRB and PPROT are ignored, so every write stores a whole word. PSLVERR is set for an
-unmapped address, an illegal field value and a refused table or bank operation,
-and such a write changes nothing. PREADY is low while the router is in reset, and
-an access whose setup phase is in the first cycle after reset completes normally.
-A counted event shows in a counter read whose access phase is at least three
-cycles later.
+PSTRB and PPROT are ignored, so every write stores a whole word. A refused
+access answers PSLVERR and changes nothing. PREADY is low while the router is in
+reset, and an access whose setup phase is in the first cycle after reset
+completes normally.
 
 .. list-table::
    :header-rows: 1
@@ -707,22 +710,44 @@ cycles later.
      - ``THRESHOLD``
      - RW
      - 128
-     - [11:0] blocked-head threshold in cycles, 0 disables recovery
+     - [11:0] blocked-head threshold in cycles, 0 disables recovery and the
+       escape timeout
    * - 0x014
      - ``HOP_BUDGET``
      - RW
      - 64
      - [7:0] hop budget, 0 disables it
+   * - 0x018
+     - ``THROTTLE_GAP``
+     - RW
+     - 0
+     - [5:0] cycles between new local packets during an epoch change
+   * - 0x01C
+     - ``FAULT_REPORT``
+     - RW
+     - 0
+     - [11:0] destination node of fault reports, [16] report enable
    * - 0x020
      - ``BANK_CMD``
      - WO
-     - 
-     - [1:0] command (1 arm, 2 commit, 3 retire), [4] bank, [11:8] epoch, [12] region
+     -
+     - [1:0] command (1 arm, 2 commit, 3 retire), [4] bank, [11:8] epoch, [12]
+       region
    * - 0x024
      - ``BANK_STATUS``
      - RO
      - 0
      - bank 0 state [1:0], epoch [7:4], region [8]; bank 1 at [17:16], [23:20], [24]
+   * - 0x028
+     - ``DRAIN0``
+     - RO
+     - 0
+     - [7:0] resident count of bank 0, [31:8] event counter of bank 0
+   * - 0x02C
+     - ``DRAIN1``
+     - RO
+     - 0
+     - [7:0] resident count of bank 1, [31:8] event counter of bank 1
    * - 0x030
      - ``TABLE_ADDR``
      - RW
@@ -731,7 +756,7 @@ cycles later.
    * - 0x034
      - ``TABLE_DATA``
      - RW
-     - 
+     -
      - [17:12] detour, [11:6] up, [5:0] down
    * - 0x038
      - ``BITMAP_ADDR``
@@ -748,6 +773,43 @@ cycles later.
      - RO
      - 0
      - [5:0] ``link_up`` per network port, [13:8] port sending
+   * - 0x050
+     - ``MBOX_TX_DATA0``
+     - RW
+     - 0
+     - payload bits 31:0 (flit bits 79:48)
+   * - 0x054
+     - ``MBOX_TX_DATA1``
+     - RW
+     - 0
+     - payload bits 63:32 (flit bits 111:80)
+   * - 0x058
+     - ``MBOX_TX_DATA2``
+     - RW
+     - 0
+     - [15:0] payload bits 79:64 (flit bits 127:112)
+   * - 0x05C
+     - ``MBOX_TX_CMD``
+     - WO
+     -
+     - [11:0] destination, [14:12] port of a neighbour message, [16] neighbour.
+       A write sends the message.
+   * - 0x060
+     - ``MBOX_STATUS``
+     - RO
+     - 0
+     - [0] TX busy, [11:8] receive FIFO fill, [16] a received flit is waiting
+   * - 0x064 to 0x070
+     - ``MBOX_RX_DATA0`` to ``MBOX_RX_DATA3``
+     - RO
+     - 0
+     - bits 31:0, 63:32, 95:64 and 127:96 of the oldest received flit, 0 when
+       the FIFO is empty
+   * - 0x074
+     - ``MBOX_RX_POP``
+     - WO
+     -
+     - any write removes the oldest received flit
    * - 0x080
      - ``CNT_DEAD_DEST``
      - RC
@@ -767,7 +829,8 @@ cycles later.
      - ``CNT_RECOVER_BLOCKED``
      - RC
      - 0
-     - recoveries after the blocked-head threshold
+     - recoveries after the blocked-head threshold or for lack of a live
+       adaptive output
    * - 0x090
      - ``CNT_RECOVER_HOPS``
      - RC
@@ -777,21 +840,98 @@ cycles later.
      - ``CNT_EJECT``
      - RC
      - 0
-     - packets ejected for reinjection
+     - heads ejected with the lost escape path cause
    * - 0x098
      - ``CNT_LINK_ERROR``
      - RC
      - 0
      - link protocol errors
+   * - 0x09C
+     - ``CNT_TRUNCATE``
+     - RC
+     - 0
+     - packets closed with a poisoned tail when a port stopped receiving
+   * - 0x0A0
+     - ``CNT_DRAIN``
+     - RC
+     - 0
+     - packets drained at output ports
+   * - 0x0A4
+     - ``CNT_DRAIN_FLIT``
+     - RC
+     - 0
+     - flits discarded by drain
+   * - 0x0A8
+     - ``CNT_TIMEOUT``
+     - RC
+     - 0
+     - escape and control heads ejected by the escape timeout
+   * - 0x0AC
+     - ``CNT_REINJECT``
+     - RC
+     - 0
+     - reinjected packets written at ingress
+   * - 0x0B0
+     - ``CNT_MAILBOX``
+     - RC
+     - 0
+     - control flits pushed into the mailbox receive FIFO
+   * - 0x0C0
+     - ``EVENT_STATUS``
+     - RW
+     - 0
+     - [4:0] entries in the event FIFO (read only), [8] overflow (sticky,
+       write 1 to clear)
+   * - 0x0C4
+     - ``EVENT_DATA``
+     - RO
+     - 0
+     - oldest event entry, 0 when empty. A read removes the entry.
+   * - 0x0D0
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0
+     - [0] event FIFO not empty, [1] mailbox receive FIFO not empty, [2] error
+       (sticky, write 1 to clear). Bits 0 and 1 follow their FIFOs and cannot
+       be cleared.
+   * - 0x0D4
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - [0] event, [1] mailbox, [2] error
+
+Every other address is unmapped. These accesses are refused.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Refused when
+   * - any access
+     - the address is unmapped
+   * - write ``RADIX``
+     - a radix is 0 or above 16
+   * - write ``BANK_CMD``
+     - the command is refused (see Tables and epochs)
+   * - write ``TABLE_DATA``
+     - the bank is not free
+   * - write ``MBOX_TX_CMD``
+     - TX busy is set in the access cycle, the router is disabled, or the
+       neighbour bit is set with a port outside 1 to 6
+   * - write ``MBOX_RX_POP``
+     - the receive FIFO is empty in the access cycle
 
 Firmware changes ``NODE``, ``RADIX`` and ``HOP_BUDGET`` only while the router
 is disabled, because a buffered head is compared with ``NODE`` and
 ``HOP_BUDGET`` as it arrives.
 
-In the masks of a table entry, bit i stands for network port i+1. Counters are 32
-bits, saturate, and clear on any write. An event that arrives in the cycles of
-a clearing write may be lost with the old count. Bank states are 0 free, 1 loaded, 2
-current and 3 draining.
+In the masks of a table entry, bit i stands for network port i+1. Bank states
+are 0 free, 1 loaded, 2 current and 3 draining.
+
+Counters are 32 bits, saturate, and clear on any write. An event counted in cycle
+*t* shows in a counter read whose access cycle is *t*\ +3 or later. A clearing
+write in access cycle *w* removes exactly what a read in cycle *w* would return,
+and keeps the events from cycle *w*\ -2 on, so no event is lost or counted twice.
 
 Writing ``TABLE_DATA`` stores the entry at (bank, index) of ``TABLE_ADDR`` and
 then increments the index, wrapping at 4,095. The bank must be free, otherwise
@@ -844,13 +984,16 @@ a commit carry the new epoch, and adaptive packets may carry any epoch.
 An escape or control head is bound at this router in the cycle after it is
 written into an input lane, to the live bank whose epoch equals its header
 epoch, and every lookup for it reads that bank, whatever is armed or committed
-later. A head that matches no live bank stays unbound and is ejected with the
-lost escape path cause without a table read, even when a bank of its epoch is
-armed before its lookup. A recovered head is bound to the current bank in the
-cycle its lookup is granted, and takes that bank's epoch. Packets bound to a
-bank are counted in its resident count until they leave the router, and a head
-sent on a network port stays counted at the output port until its credit
-returns. The counting rules are in "Kolwezi-RTR table epochs".
+later. A bank command taken in cycle *t* therefore binds the heads written in
+cycle *t* or later by the new bank states. Adaptive heads and neighbour messages
+from port 0 are not bound. A head that matches no live bank stays unbound, and
+when it needs a table it is ejected with the lost escape path cause without a
+table read, even when a bank of its epoch is armed before its lookup. A
+recovered head is bound to the current bank in the cycle its lookup is granted,
+and takes that bank's epoch. Packets bound to a bank are counted in its resident
+count until they leave the router, and a head sent on a network port stays
+counted at the output port until its credit returns. The counting rules are in
+"Kolwezi-RTR table epochs".
 
 ``DRAIN0`` and ``DRAIN1`` show the resident count and the event counter of
 bank 0 and bank 1, read together in one access. A change of the count in cycle
@@ -868,26 +1011,127 @@ which the head was written. A head written in cycle *t*\ -1 is bound in cycle
 the retire is accepted and the head is ejected with the lost escape path
 cause.
 
+Events and interrupt
+--------------------
+
+The event FIFO keeps ``EventDepth`` entries of the events below, with the port
+they happened on and a time stamp, so that firmware can see what happened and in
+which order without polling every counter. Each entry is one 32-bit word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:16
+     - time stamp, the low 16 bits of a cycle counter that is 0 in the first
+       cycle after reset
+   * - 15:12
+     - 0
+   * - 11:8
+     - port, 0 to 6, or 7 for none
+   * - 7:4
+     - 0
+   * - 3:0
+     - type
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Event
+     - Port
+   * - 1
+     - a network port stopped sending
+     - that port
+   * - 2
+     - a network port started sending
+     - that port
+   * - 3
+     - packet discarded for a dead destination
+     - the input port, 0 for ingress
+   * - 4
+     - packet closed with a poisoned tail
+     - the input port
+   * - 5
+     - packet drained
+     - the output port
+   * - 6
+     - bad injection
+     - 0
+   * - 7
+     - poisoned packet discarded at egress
+     - 0
+   * - 8
+     - recovery, after the threshold, the hop budget or for lack of a live
+       output
+     - the input port
+   * - 9
+     - ejection, for a lost escape path or the escape timeout
+     - the input port
+   * - 10
+     - control flit pushed into the mailbox receive FIFO
+     - 7
+   * - 11
+     - refused ``BANK_CMD`` write
+     - 7
+   * - 12
+     - link protocol error
+     - the input port
+
+An event that happens in cycle *t* is stamped with the counter value of cycle
+*t*\ +1 and can be read from cycle *t*\ +3. Events wait in one pending set per
+type, and one entry moves into the FIFO per cycle, the lowest type number first
+and the lowest port within a type. An event whose type and port are already
+waiting merges into that entry. Entries of one type that wait together carry the
+stamp of the oldest of them. Every event is still counted in its counter.
+
+Reading ``EVENT_DATA`` returns the oldest entry and removes it, and reads 0
+without effect when the FIFO is empty. An entry that meets a full FIFO is
+dropped and sets the overflow bit of ``EVENT_STATUS``, unless ``EVENT_DATA`` is
+read in that cycle, in which case it is stored. Overflow stays set until it is
+written with 1, and a drop in the cycle of that write sets it again.
+
+``irq_o`` is the OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``, registered, so it
+follows them one cycle later. The event and mailbox bits of ``IRQ_STATUS`` are
+levels that follow their FIFOs. The error bit is set two cycles after an event
+FIFO drop, a link protocol error or a refused ``BANK_CMD`` write, and stays set
+until it is written with 1. A new error wins over a clearing write in the same
+cycle.
+
 Enable and reset
 ----------------
 
 While ``CTRL.enable`` is low the router sends nothing, advertises no credits,
 holds TREADY low and drives ``net_ready_o`` low, so the link layer keeps every
-link down. Setting enable starts each link's hold and settle timing. Firmware
-configures the node, radices, thresholds, bitmap and tables before it sets
-enable.
+link down. Arm and commit are refused, and mailbox sends are refused. Setting
+enable starts each link's hold and settle timing. Firmware brings a router up in
+this order.
 
-A reset of the router loses everything it holds. Its ``net_ready_o`` outputs
-drop, so the link layer takes its links down at both ends and the neighbours
-count the lost traffic. After reset the router refuses AXI-Stream traffic and
-advertises no credits until firmware has configured and enabled it.
+1. Configure ``NODE``, ``RADIX``, ``THRESHOLD``, ``HOP_BUDGET``,
+   ``THROTTLE_GAP`` and ``FAULT_REPORT``.
+2. Write the tables of the current epoch whole into bank 0.
+3. Write the dead-node bitmap.
+4. Set ``CTRL.enable``.
+5. Arm bank 0 with the current epoch and commit it.
 
-Not in this release
--------------------
+Between enable and the commit the router has no live bank, so an escape or
+control head that needs a table is ejected, and a recovery is ejected too.
 
-Link-fault handling inside the router (a poisoned tail synthesized when a link
-drops mid-packet, output drain, and re-routing of heads allocated to a link that
-drops), retire with the drain counters, control messages with the mailbox and the
-relay, injection throttling during an epoch change, the escape timeout during an
-epoch change, the event FIFO and the interrupt are not built yet. The known-issues
-list in the README tracks them.
+Clearing ``CTRL.enable`` stops every port from the next cycle on. Packets cut on
+port 0 and on the links are closed and drained as described under Link faults.
+The mailbox transmit register is emptied and pending fault reports are dropped,
+while the receive FIFO keeps its flits.
+
+A reset loses everything the router holds, frees both banks, clears the resident
+counts, counters, event FIFO and interrupt state, and clears ``CTRL.enable``.
+While the router is in reset and until it is enabled again, ``net_ready_o`` is
+low, and no port accepts a transfer (TREADY, PREADY in reset, and credits are
+low). A router can be reset alone. The link layer then takes its links down at
+both ends, and each neighbour sees a link drop on the port that faces it. The
+neighbour closes the packets it was receiving with poisoned tails, drains the
+packets it was sending, routes again the heads allocated to that port, releases
+its held heads of that port, and sends a link-down report when its reports are
+on. Once the reset router is configured and enabled again, its links come up
+and the neighbours send link-up reports. How the router rejoins the epochs of
+the network is described in "Kolwezi-RTR table epochs".
