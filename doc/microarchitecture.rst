@@ -31,10 +31,12 @@ Units
      - top level, wiring, link state of port 0 (the enable bit)
    * - ``kz_input_port`` (x7)
      - ``rtl/input/kz_input_port.sv``
-     - three lanes, route compute, lookup handshake, credit return, events
+     - three lanes, binding, route compute with the control-message rules,
+       lookup handshake, reroute, resident count changes, credit return, events
    * - ``kz_input_lane`` (x3 per port)
      - ``rtl/input/kz_input_lane.sv``
-     - flit FIFO, packet records, front register, pending credits
+     - flit FIFO, packet records, front register, pending credits, poisoned
+       tail on a drop
    * - ``kz_route_minimal`` (x7)
      - ``rtl/input/kz_route_minimal.sv``
      - minimal torus directions from the programmed radices
@@ -58,34 +60,42 @@ Units
      - wrapper of the three allocation units below
    * - ``kz_vc_alloc``
      - ``rtl/alloc/kz_vc_alloc.sv``
-     - output pick, output VC allocation and ownership
+     - output pick, output VC allocation and ownership, drain latch, reroute
    * - ``kz_sw_alloc``
      - ``rtl/alloc/kz_sw_alloc.sv``
      - switch allocation, lane priority and fairness, crossbar setting
    * - ``kz_deadlock_detector``
      - ``rtl/alloc/kz_deadlock_detector.sv``
-     - blocked-head counters of the adaptive input lanes
+     - blocked-head counters of all input lanes, for recovery and the escape
+       timeout
    * - ``kz_crossbar``
      - ``rtl/xbar/kz_crossbar.sv``
      - 7x7 data switch with header rewrite
    * - ``kz_output_port`` (x7)
      - ``rtl/xbar/kz_output_port.sv``
-     - output register and credit counters
+     - output register, credit counters, drain discard, held-head counts
    * - ``kz_link_monitor`` (x6)
      - ``rtl/link/kz_link_monitor.sv``
      - hold and settle timing of one link
    * - ``kz_local_if``
      - ``rtl/local/kz_local_if.sv``
-     - wrapper of ingress and egress
+     - wrapper of ingress and egress, mailbox flits in and out
    * - ``kz_local_ingress``
      - ``rtl/local/kz_local_ingress.sv``
-     - AXI4-Stream slave into the adaptive lane of port 0
+     - AXI4-Stream slave into the adaptive lane of port 0, throttling, mailbox
+       flit into the control lane
    * - ``kz_local_egress``
      - ``rtl/local/kz_local_egress.sv``
-     - per-lane egress buffers and the AXI4-Stream master
+     - adaptive and escape egress buffers and the AXI4-Stream master
    * - ``kz_regs``
      - ``rtl/regs/kz_regs.sv``
-     - APB4 slave, configuration, event counters
+     - APB4 slave, configuration, mailbox commands, interrupt
+   * - ``kz_counters``
+     - ``rtl/regs/kz_counters.sv``
+     - saturating event counters with clear
+   * - ``kz_event_fifo``
+     - ``rtl/regs/kz_event_fifo.sv``
+     - pending events per type and the event FIFO
    * - ``kz_fifo``, ``kz_rr_arbiter``
      - ``rtl/common/``
      - flop FIFO and round-robin arbiter
@@ -96,8 +106,8 @@ Units
 The file list is ``rtl/kz_router.f``. The two reduced builds are selected with
 ``Cfg.DetourTable`` and ``Cfg.ControlRelay`` (or the macros ``KZ_DETOUR_TABLE``
 and ``KZ_CONTROL_RELAY``). Without the detour table the entries are 12 bits
-wide and the region flag is forced to 0. No unit reads ``ControlRelay``,
-because the control relay is not built yet.
+wide and the region flag is forced to 0. Without the control relay, the input
+ports send every control flit that arrives on a network port to the mailbox.
 
 Pipeline
 --------
@@ -169,8 +179,8 @@ therefore shows on egress 8 cycles after its beat was accepted.
 Signals between units
 ---------------------
 
-The bundles are packed structs of ``kz_pkg``, apart from the grant, recovery
-and credit-take vectors. The table gives the source and sink of each and the
+The bundles are packed structs of ``kz_pkg``, apart from the grant, recovery,
+reroute, timeout and credit-take vectors and the link state. The table gives the source and sink of each and the
 cycle in which it is valid, counted as in the pipeline table.
 
 .. list-table::
@@ -207,9 +217,13 @@ cycle in which it is valid, counted as in the pipeline table.
    * - ``kz_vc_front_t``
      - input lane to allocator
      - a register per lane, not combinational from this cycle's grant
-   * - ``grant``, ``recover``
+   * - ``grant``, ``recover``, ``timeout``
      - allocator to input port
-     - combinational in the allocation cycle (cycle 2)
+     - combinational in the allocation cycle (cycle 2). A timeout never meets a
+       grant of its lane.
+   * - ``reroute``
+     - allocator to input port
+     - from registered state only, never with a grant of its lane
    * - ``credit_take``
      - allocator to output port
      - combinational in cycle 2, counted at its end
@@ -223,14 +237,47 @@ cycle in which it is valid, counted as in the pipeline table.
      - ``kz_regs`` to all units
      - registers
    * - ``kz_bank_t``, region, current epoch
-     - ``kz_reconfig_ctrl`` to lookup, input ports, ingress, registers
+     - ``kz_reconfig_ctrl`` to lookup, input ports (``bank_i``), ingress,
+       mailbox, registers
      - registered, new values from the cycle after a bank command
+   * - ``change``
+     - ``kz_reconfig_ctrl`` to allocator and ingress (``epoch_change_i``)
+     - registered, changes together with the bank states
+   * - ``rx_live``, ``tx_live``
+     - link monitors (port 0 a register of the enable bit) to input and output
+       ports, allocator, lookup, mailbox and registers (``link_live_i`` is
+       ``tx_live`` of ports 1 to 6)
+     - registers
+   * - ``kz_resident_delta_t``
+     - input and output ports to ``kz_reconfig_ctrl`` (``count_o``, 14 of
+       them)
+     - combinational, one cycle's changes, summed at the end of that cycle
+   * - ``kz_drain_status_t``
+     - ``kz_reconfig_ctrl`` to registers
+     - registered, two cycles after a change is presented
    * - ``kz_cfg_req_t``, ``kz_cfg_rsp_t``
      - ``kz_regs`` to ``kz_reconfig_ctrl`` and back
      - one-cycle pulses, both from registers
-   * - ``kz_port_events_t``, ``kz_local_events_t``
-     - input ports, ingress and egress to ``kz_regs``
-     - one-cycle pulses from registers
+   * - ``kz_port_events_t``, ``kz_out_events_t``, ``kz_local_events_t``,
+       ``kz_mbox_events_t``
+     - input ports, output ports, ingress and egress, mailbox to ``kz_regs``
+     - one-cycle pulses from registers, at most one per field and cycle
+   * - ``kz_mbox_cmd_t``
+     - ``kz_regs`` to ``kz_mailbox``
+     - send and pop are registered one-cycle pulses in the cycle after the
+       access, with the fields held beside them
+   * - ``kz_mbox_status_t``
+     - ``kz_mailbox`` to ``kz_regs``
+     - combinational from the mailbox registers and FIFO
+   * - ``kz_flit_t`` (``mbox_flit``), ``mbox_ready``
+     - ``kz_mailbox`` to ingress, ready back
+     - the flit from the holding register until ``mbox_ready``, which is
+       combinational in the cycle ingress takes it
+   * - ``kz_flit_t`` (``mbox_rx_flit``), ``mbox_rx_credit``
+     - port 0's output register to ``kz_mailbox`` through ``kz_local_if``,
+       credit back
+     - control-lane flits of port 0's output register, one credit pulse per
+       cycle from a register
 
 Two more structs give layouts rather than signals. ``kz_header_t`` is the
 header in the low 48 bits of a head flit, which route compute, ingress and
@@ -253,12 +300,15 @@ The route of a packet (``kz_route_t``) has these fields.
      - output lane
    * - ``discard``
      - dead destination, drop the packet at the input
-   * - ``eject``
-     - lost escape path, the packet goes to port 0 with the cause written
+   * - ``eject``, ``eject_cause``
+     - the packet goes to port 0 with the cause written (lost escape path or
+       escape timeout)
    * - ``to_local``
      - the packet goes to port 0 and is not counted as blocked
-   * - ``stamp``, ``bank``, ``epoch``
-     - a table routed the packet, and which bank and epoch were read
+   * - ``stamp``, ``epoch``
+     - a table routed the packet, and the epoch of the bank read
+   * - ``bound``, ``bank``
+     - the packet is counted in the resident count of ``bank`` at this router
 
 Input port
 ----------
@@ -273,10 +323,11 @@ high and its lane passes the framing check. The lane keeps the flits in a
 lets it build the next front without reading the data array.
 
 Each accepted head opens a packet record in a ring as deep as the lane. The
-record holds the fields route compute needs (destination, hops, phase, epoch),
-the route, a routed flag and a complete flag, which is set when the packet's
-tail is in the FIFO. The front packet pointer advances when a tail is granted or
-dropped.
+record holds the fields route compute needs (destination, hops, phase, epoch,
+the neighbour bit and ``nbr_port``, and the compares with ``NODE`` and the hop
+budget made as the head arrived), the binding, the route, a routed flag and a
+complete flag, which is set when the packet's tail is in the FIFO. The front
+packet pointer advances when a tail is granted or dropped.
 
 The lane checks each flit against its open-packet flag. A body or tail flit
 with no open packet and a head while a packet is open are discarded and their
@@ -284,60 +335,124 @@ credit is returned. A flit for a full lane is discarded without a credit,
 because its sender had none. A flit with the unused lane code 3 is discarded
 without a credit. All of these pulse ``link_error``.
 
+Closing a packet on a drop
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The port registers ``rx_live`` and, in the cycle after it falls, tells every
+lane to close its open packet (``close_q``). No flit is written in that cycle.
+When the lane still holds a flit of the packet that has not been granted, the
+last one is marked as a poisoned tail in the framing copy and on its way out.
+Otherwise the lane sets a flag for a synthesized tail, and once the flits ahead
+of it have gone the front shows a flit with head 0, tail 1, poison 1 and data 0
+under the packet's route. Its grant pops nothing from the FIFO and returns no
+credit. A lane has at most one synthesized tail at a time, because a closed
+lane has no open packet until the port receives again. Each closed packet
+pulses ``truncate`` once. On port 0 the closed packet becomes complete and can
+be shown.
+
 Front register
 ~~~~~~~~~~~~~~
 
 ``front_o`` is a register. The lane computes two candidate values each cycle,
 one for the case that the front flit stays and one for the case that it leaves,
-from registered state and this cycle's writes, route results and recovery. The
-grant from the allocator arrives late in the cycle and only selects between the
-two. When the front flit is a tail, the leaving view shows the next packet's
-record, which is how the next head appears routed in the cycle after its
-predecessor's tail is granted.
+from registered state and this cycle's writes, route results, recovery, reroute
+and timeout. The grant from the allocator arrives late in the cycle and only
+selects between the two. When the front flit is a tail, the leaving view shows
+the next packet's record, which is how the next head appears routed in the cycle
+after its predecessor's tail is granted.
 
 A granted flit is popped in the next cycle (from ``grant_q``) and driven on
-``xbar_flit_o`` with its lane, framing and data unchanged. A packet whose route
-has ``discard`` set is not shown. Once it is the front packet, the lane drops
-its flits one per cycle as they are present, in cycles without a registered
-grant, and returns their credits. On port 0 a head is shown only once its
-packet is complete, so a sender that pauses mid-packet holds nothing outside its
-own node.
+``xbar_flit_o`` with its lane, framing and data unchanged, apart from the poison
+and tail bits of a closed packet. A packet whose route has ``discard`` set is
+not shown. Once it is the front packet, the lane drops its flits one per cycle
+as they are present, in cycles without a registered grant, and returns their
+credits. On port 0 a head is shown only once its packet is complete, so a sender
+that pauses mid-packet holds nothing outside its own node.
+
+Binding
+~~~~~~~
+
+An escape or control head written in cycle *t* is registered in
+``binding_q`` with its lane, record and epoch, except a neighbour message from
+port 0. In cycle *t*\ +1 its epoch is compared with the registered bank states
+(``bank_i``). A live bank with that epoch binds the head (the current one,
+should two match), and ``bound`` and ``bank`` are written into the record. A
+head that matches nothing is stored unbound. When the head is already in the
+route-compute register, the binding is taken from the compare directly. Adaptive
+heads are never bound at arrival.
 
 Route compute
 ~~~~~~~~~~~~~
 
-Each port routes one head per cycle, oldest first. Heads waiting for route
-compute are queued as (lane, record) pairs in an order FIFO of 27 entries, and
-the oldest is copied, with its header fields, into a candidate register. A head
-that arrives while the candidate register is free and the queue is empty goes
-straight from the pins into the register, which gives the one-cycle route
-compute of the pipeline table. The candidate is decided in this order:
+Each port routes one head per cycle. The candidate register is loaded, in this
+order, from a head handed back by the allocator (one pending flag per lane,
+lowest lane first), from the order FIFO of 27 (lane, record) pairs, or straight
+from the pins when both are empty, which gives the one-cycle route compute of
+the pipeline table. The candidate is decided in this order:
 
 1. A head for this node goes to port 0 on its arrival lane with ``to_local``
    set, without a lookup.
-2. An adaptive head with ``hops >= hop_budget`` (budget not 0) asks for
+2. A control head from a network port with the neighbour bit set, or any
+   control head from a network port when ``Cfg.ControlRelay`` is 0, goes to port
+   0 on the control lane with ``to_local`` set.
+3. A neighbour message from port 0 takes the port named by ``nbr_port`` on the
+   control lane, unbound and without a lookup. When that port's ``tx_live`` is
+   low, or ``nbr_port`` names no network port, the route is {port 0,
+   ``to_local``, ``eject``, lost escape path} on the control lane.
+4. An adaptive head with ``hops >= hop_budget`` (budget not 0) asks for
    ``LookupRecover``.
-3. An adaptive head asks for ``LookupDetour`` while the region flag is set.
-4. Any other adaptive head takes every minimal port on the adaptive lane,
-   without a lookup.
-5. An escape or control head asks for ``LookupEscape`` with its epoch and phase.
+5. An adaptive head that is bound, which means it was recovered before and was
+   handed back, asks for ``LookupEscape`` on its bank and keeps the escape lane.
+6. An adaptive head asks for ``LookupDetour`` while the region flag is set.
+7. Any other adaptive head takes every minimal port that is live, on the
+   adaptive lane, without a lookup. With no live minimal port the candidate
+   turns into a ``LookupRecover`` request with the blocked cause.
+8. An escape or control head asks for ``LookupEscape`` with its phase, its
+   ``bound`` flag and its bank.
 
 A route found without a lookup is written into the record at the end of the
 cycle. A lookup frees the candidate register when it is granted, so a port can
 issue a lookup every cycle. The granted request is remembered in ``flight_q``,
-which steers the response of the next cycle into the right record and raises
-the ``recover_hops``, ``recover_blocked``, ``dead_dest`` and ``eject`` events.
+which steers the response of the next cycle into the right record and writes
+the port's own binding into the stored route (the request's, or the current
+bank at the grant for a recovery). It also raises the ``recover_hops``,
+``recover_blocked``, ``dead_dest`` and ``eject`` events. A detour answer with
+no live port is not stored. The head goes into a two-entry retry queue instead
+and asks for ``LookupRecover`` with the blocked cause.
 
 A head taken by the deadlock detector (``recover_i``) has its record marked
-unrouted, and a recovery register requests ``LookupRecover`` for it. This
-request has priority over the candidate, so a recovered head is routed again two
-cycles after it was taken and can allocate in the third.
+unrouted, and a recovery register requests ``LookupRecover`` for it. The
+recovery register goes first, then the retry queue, then the candidate, so a
+recovered head is routed again two cycles after it was taken and can allocate
+in the third.
+
+A head handed back by ``reroute_i`` has its record marked unrouted and its
+pending flag set, and it is decided again by the rules above with the live
+links of that time. An escape or control head looks up its bound bank again. A
+head taken by ``timeout_i`` on the escape or control lane keeps its record, and
+its route becomes {port 0, ``to_local``, ``eject``, escape timeout} with its
+lane and binding kept. The new route shows in the front register in the next
+cycle. The adaptive lane never times out.
 
 ``kz_route_minimal`` works per dimension. The ring offset is the coordinate
 difference, plus the radix when the difference is negative. The plus direction
 is taken when twice the offset is at most the radix, the minus direction when
 it is at least the radix, and both at exactly half an even ring. A dimension
 with radix 1 gives no ports. There is no divide.
+
+Resident counts and events
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``count_o`` is combinational. Per bank it adds one for a binding in the cycle
+after the head is written and one for a recovery lookup granted while a current
+bank exists, and it subtracts one for each bound tail that leaves, in its pop
+cycle (the cycle after the grant) or its drop cycle. A port presents at most two
+increments and three decrements of a bank in one cycle.
+
+The event pulses are registered. ``truncate``, ``eject_timeout`` and ``eject``
+can arise on several lanes in one cycle, so each keeps a small count of pulses
+owed and sends one per cycle. An ejection is counted when its route is stored,
+not when it leaves.
 
 Credit return
 ~~~~~~~~~~~~~
@@ -346,6 +461,7 @@ Each lane has a pending-credit counter. It is zero while ``tx_live`` is low, is
 loaded with the lane's free slots in the cycle ``tx_live`` rises, and afterwards
 adds one for each popped or dropped flit and for each flit discarded for a
 framing error. The lane sends one pulse per cycle while the counter is not zero.
+A synthesized tail returns nothing.
 
 Route lookup
 ------------
