@@ -341,12 +341,10 @@ Closing a packet on a drop
 The port registers ``rx_live`` and, in the cycle after it falls, tells every
 lane to close its open packet (``close_q``). No flit is written in that cycle.
 When the lane still holds a flit of the packet that has not been granted, the
-last one is marked as a poisoned tail in the framing copy and on its way out.
-Otherwise the lane sets a flag for a synthesized tail, and once the flits ahead
+last one is marked as a poisoned tail (``cut_q``) and leaves as one. Otherwise the lane sets a flag for a synthesized tail, and once the flits ahead
 of it have gone the front shows a flit with head 0, tail 1, poison 1 and data 0
 under the packet's route. Its grant pops nothing from the FIFO and returns no
-credit. A lane has at most one synthesized tail at a time, because a closed
-lane has no open packet until the port receives again. Each closed packet
+credit. A lane has at most one synthesized tail at a time. Each closed packet
 pulses ``truncate`` once. On port 0 the closed packet becomes complete and can
 be shown.
 
