@@ -667,9 +667,11 @@ number.
 
 An input lane requests the switch in one of two ways. A firm request comes from
 a lane that holds an output VC, shows a body flit or a routed head, and has a
-credit on the held VC. A speculative request comes from a routed head without a
-VC that has at least one usable output. An adaptive input lane may ask for an
-escape output VC, which is how a recovered head leaves.
+credit on the held VC, or whose held VC is marked for drain. A speculative
+request comes from a routed head without a VC that has at least one usable
+output. An adaptive input lane may ask for an escape output VC, which is how a
+recovered head leaves. While a port's ``tx_live`` is low no head can pick it,
+so only draining lanes request it.
 
 VC allocation
 ~~~~~~~~~~~~~
@@ -679,9 +681,22 @@ it. Adaptive and control output VCs have 7 requesters, escape output VCs 14 (the
 escape lane and the adaptive lane of each port). The winner holds the VC from
 that cycle until its tail wins the switch, and the VC is freed at the end of
 that cycle. A one-flit packet that wins VC and switch allocation together does
-not mark the VC busy. A recovery releases any VC the head holds. Each input lane
-keeps its held VC as a one-hot mask over the 21 output VCs, and each output VC
-has a busy flag.
+not mark the VC busy. A recovery or a timeout releases any VC the head holds.
+Each input lane keeps its held VC as a one-hot mask over the 21 output VCs, a
+flag that its head has been switched (``started_q``) and a drain flag, and each
+output VC has a busy flag.
+
+Dead outputs are handled from registered state only. When the port of a held
+VC has ``tx_live`` low and the head has been switched, the drain flag is set at
+the end of the cycle and is kept until the tail is switched, whatever the link
+does meanwhile, so the VC stays busy until then. A drained lane requests firmly
+without a credit. Its grants take no credit and carry ``drain`` in the crossbar
+setting, and the output port discards the flit. A head that has not been
+switched and either holds a VC on a dead port or, without a VC, has a route
+whose ports are all dead (and is not ``to_local``) gets ``reroute_o``. Its VC is
+free from the next cycle. Such a head holds no credit on the dead port, so a
+reroute never meets a grant, and it goes before a recovery or a timeout of the
+same head.
 
 Switch allocation
 ~~~~~~~~~~~~~~~~~
@@ -705,27 +720,32 @@ A winning input gets ``grant_o`` on its chosen lane and the output gets
 ``credit_take_o`` on the winner's output lane. The credit counters include the
 take from the next cycle on. The crossbar setting (``kz_xbar_sel_t``) of each
 output is registered with the input port, the output lane, ``set_phase`` (the
-route's down bit for this output), the stamp and epoch, and the eject flag with
-the lost-path cause.
+route's down bit for this output), the stamp and epoch, the eject flag with its
+cause, the drain flag, and the route's ``bound`` and ``bank`` for the output
+port's held-head count.
 
 Deadlock detector
 ~~~~~~~~~~~~~~~~~
 
-Each adaptive input lane has a 12-bit counter. It counts the cycles in which the
-front is a routed head on the adaptive route lane, not routed to port 0, and not
-granted, and it clears in any other cycle. The threshold compare uses the
+Each of the 21 input lanes has a 12-bit counter. It counts the cycles in which
+the front is a routed head whose route lane is the lane's own, not routed to port
+0, not granted and not rerouted, and it clears in any other cycle. The escape
+and control counters count only while ``epoch_change_i`` is high. The threshold
+compare uses the
 incremented count and is registered, which leaves the recovery decision one gate
-after the grant. A head is recovered in a cycle in which the compare flag is
-set, the head is still blocked and it has no grant. With a threshold of *T*, a
-head blocked from cycle *c* on is recovered in cycle *c* + *T*. A threshold of 0
-disables the detector.
+after the grant. A head is released in a cycle in which the compare flag is
+set, the head is still blocked and it has no grant. On the adaptive lane the
+release is ``recover_o``, on the escape and control lanes it is ``timeout_o``.
+With a threshold of *T*, a head blocked from cycle *c* on is released in cycle
+*c* + *T*. A threshold of 0 disables the detector.
 
 A granted head is never recovered, because recovery requires the absence of a
 grant in the same cycle, and a head granted earlier is no longer the front. The
 recovery clears the counter, releases any VC the head holds in the same cycle
 and, in the input port, marks the record unrouted. A packet therefore never
-leaves partly on one lane and partly on another. Heads whose route is on the
-escape lane, recovered heads included, are not counted.
+leaves partly on one lane and partly on another. Recovered heads, whose route is
+on the escape lane, are not counted on the adaptive lane, and heads for port 0,
+timed-out heads included, are not counted at all.
 
 Crossbar
 --------
@@ -738,8 +758,8 @@ head, the header is rewritten as follows.
   that a packet that wandered that far still looks over its hop budget, the
   phase bit is ORed with ``set_phase``, and the epoch is replaced by the
   route's epoch when the route is stamped.
-- With the eject flag, the ejection cause is written (lost escape path). Ejected
-  packets always go to port 0.
+- With the eject flag, the ejection cause of the setting is written (lost
+  escape path or escape timeout). Ejected packets always go to port 0.
 
 Payload and body flits pass unchanged.
 
@@ -747,13 +767,37 @@ Output ports
 ------------
 
 ``kz_output_port`` registers the crossbar output and drives it on the link (or
-on the egress input for port 0). A flit that crosses the switch while
-``tx_live`` is low is not sent. Each lane has a 5-bit credit counter that adds
-the credit pulses while ``rx_live`` is high, subtracts the allocator's takes,
-and is held at zero while ``rx_live`` is low. The take arrives late in the
-cycle, so both possible next counts are formed first and the take only selects
-between them. The counters of port 0 count the credits of the egress buffers,
-and port 0's link state is the enable bit.
+toward ``kz_local_if`` for port 0). A flit is sent only while ``tx_live`` is high
+in the cycle it sits in the output register. A flit switched with ``drain``, or
+switched while ``tx_live`` is low, is discarded at the register, and so is a
+flit still in the register when ``tx_live`` falls. Each discarded flit pulses
+``drain_flit``, and a discarded tail also pulses ``drain_packet``, at most one
+of each per cycle.
+
+Each lane has a 5-bit credit counter that adds the credit pulses while
+``rx_live`` is high, subtracts the allocator's takes, and is held at zero while
+``rx_live`` is low. The take arrives late in the cycle, so both possible next
+counts are formed first and the take only selects between them. The counters of
+port 0 count the egress buffers on the adaptive and escape lanes and the
+mailbox receive FIFO on the control lane, and port 0's link state is the enable
+bit.
+
+Held heads
+~~~~~~~~~~
+
+A network port keeps the resident count of the escape and control heads it has
+sent until their credits return. The escape and control lanes each have a
+marker queue as deep as the far end's lane (10 and 1). Every flit switched on
+such a lane while ``rx_live`` and ``tx_live`` are high pushes a marker, which
+records whether the flit is a bound head and its bank. A bound head adds one
+to its bank on ``count_o`` in its crossbar cycle. After ``rx_live`` rises, the
+first *D* credit pulses of a lane (*D* its depth) are the far end advertising
+its buffer, and each later pulse pops the oldest marker. The credit is
+registered first, so a held head is subtracted one cycle after its credit
+pulse. In the first cycle that ``rx_live`` is low, one cycle after ``link_up``
+falls, every held head is subtracted at once (up to 11), and credit pulses are
+ignored while it stays low. Port 0 holds nothing, because ejection is
+delivery.
 
 Link monitor
 ------------
