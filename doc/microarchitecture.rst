@@ -788,7 +788,8 @@ Held heads
 A network port keeps the resident count of the escape and control heads it has
 sent until their credits return. The escape and control lanes each have a
 marker queue as deep as the far end's lane (10 and 1). Every flit switched on
-such a lane while ``rx_live`` and ``tx_live`` are high pushes a marker, which
+such a lane without ``drain`` while ``rx_live`` and ``tx_live`` are high
+pushes a marker, which
 records whether the flit is a bound head and its bank. A bound head adds one
 to its bank on ``count_o`` in its crossbar cycle. After ``rx_live`` rises, the
 first *D* credit pulses of a lane (*D* its depth) are the far end advertising
@@ -821,9 +822,24 @@ Ingress
 cycle it classifies the beat, reads the dead-node bit of a first beat's
 destination and fills in its header, and the flit then leaves from an output
 register into the adaptive lane of port 0. TREADY is high while the router is
-enabled, a credit is held and no poisoned tail is pending. A credit is taken for
-every accepted beat and refunded when the beat is dropped, so TREADY does
-not wait for the checks of the beat before it.
+enabled, a credit is held, no poisoned tail is pending, no mailbox flit is
+waiting behind a full beat register, and the beat is not a throttled first beat.
+A credit is taken for every accepted beat and refunded when the beat is dropped,
+so TREADY does not wait for the checks of the beat before it. A beat accepted in
+cycle *a* is written only if the router is still enabled in cycle *a*\ +1.
+
+Throttling uses one down-counter (``gap_q``). Every accepted first beat of a new
+packet (not reinjected) loads it with ``THROTTLE_GAP`` - 1, and it counts down
+to zero, outside epoch changes too. While ``epoch_change_i`` is high and the
+counter is not zero, TREADY is low for a first beat without ``reinject``. The
+counter is cleared while the router is disabled.
+
+The mailbox flit shares the output register. It is taken (``mbox_ready_o``) when
+it has a credit of port 0's control lane, which ingress counts for it, and
+the beat register is empty, or a poisoned tail waits for an adaptive credit. A
+waiting mailbox flit holds TREADY low while the beat register is full, so the
+register empties and the flit goes within two cycles. A reinjected head pulses
+``reinject`` as it is written.
 
 .. list-table::
    :header-rows: 1
@@ -851,17 +867,22 @@ not wait for the checks of the beat before it.
 Egress
 ~~~~~~
 
-``kz_local_egress`` keeps a flit FIFO per lane (16, 10 and 1 deep) and a second
-FIFO with one entry per buffered packet, which records whether any of its flits
-was poisoned. A lane with a complete packet is ready. A round-robin pick among
-the ready lanes chooses the next packet when the stream is idle or when the
-current tail is taken, so packets follow each other without a gap. The packet
-then streams whole. TUSER carries ``first`` on the head, and ``reinject``
-(destination not this node), the cause from the header and ``control`` (control
-lane) on every beat. A poisoned packet is popped one flit per cycle without
-TVALID, and ``poison_drop`` pulses as its tail goes. The lanes return credits to
-port 0 like input lanes, starting with their free slots when the router is
-enabled. Elaboration stops when an egress lane is shallower than a whole packet.
+``kz_local_egress`` keeps a flit FIFO for the adaptive and the escape lane (16
+and 10 deep) and a second FIFO with one entry per buffered packet, which records
+whether any of its flits was poisoned. A lane with a complete packet is ready. A
+round-robin pick between the ready lanes chooses the next packet when the stream
+is idle or when the current tail is taken, so packets follow each other without
+a gap. The packet then streams whole. TUSER carries ``first`` on the head, and
+``reinject`` (destination not this node) and the cause from the header on every
+beat. ``control`` is always 0. A poisoned packet is popped one flit per cycle
+without TVALID, and ``poison_drop`` pulses as its tail goes. The lanes return
+credits to port 0 like input lanes, starting with their free slots when the
+router is enabled. Elaboration stops when an egress lane is shallower than a
+whole packet.
+
+``kz_local_if`` splits port 0's output register by lane. Control-lane flits go
+to the mailbox (``mbox_rx_flit_o``) and the others to egress, and the control
+credit toward port 0's output is the mailbox's ``mbox_rx_credit_i``.
 
 Registers
 ---------
@@ -875,11 +896,34 @@ the first access cycle, and PREADY rises with the done pulse, which also brings
 the read data and the error. The table index and the bitmap word index step
 after a successful data write.
 
-The seven counters take their pulses from the seven input ports and the local
-interface. A register stage, a population count and a saturating add follow, so
-an event pulse at ``kz_regs`` shows in a counter three cycles later. A write
-clears a counter, and an increment that falls in the same cycle is lost.
-``irq_o`` is 0, because the event FIFO and the interrupt are not built yet.
+Every event input (``port_events_i``, ``out_events_i``, ``local_events_i``,
+the mailbox arrival, a refused bank command and the link state) is registered
+once, and the counters and the event FIFO work from those registers.
+
+``kz_counters`` holds the 13 counters. Each has up to eight sources, the seven
+ports and one slot for the local interface or the mailbox, whose pulses are
+added by a registered population count and then a saturating add. An event
+pulse at ``kz_regs`` in cycle *t* is therefore in the counter from cycle *t*\ +3.
+A clearing write loads the registered increment instead of zero, so the pulses
+still in the pipeline are kept and none is lost.
+
+``kz_event_fifo`` keeps one pending port mask and one stamp per event type. An
+event sets its port's bit, and the stamp is taken from the free-running 16-bit
+cycle counter when the type had nothing waiting. In each cycle the lowest type
+with a bit set moves its lowest port into a ``kz_fifo`` of ``EventDepth``
+entries. When the FIFO is full and no entry is read in that cycle, the entry is
+dropped, the sticky overflow flag is set, and a registered overflow pulse goes
+to the error bit. Link edges are found by comparing the registered ``tx_live``
+of the network ports with its copy one cycle older.
+
+The error bit is a register set by an overflow pulse, a registered link error
+or a registered refused bank command, and cleared by writing 1, with a new error
+taking priority. ``irq_o`` is a register of the OR of status and enable.
+
+Mailbox commands leave as registered one-cycle pulses in the cycle after the
+access, with the command fields and the three payload registers beside them. A
+write to ``MBOX_TX_CMD`` or ``MBOX_RX_POP`` is refused on the mailbox status of
+its access cycle, and a send pulse still on its way also counts as busy.
 
 Assertions
 ----------
