@@ -937,6 +937,9 @@ all simulations.
 
    * - Module
      - Checks
+   * - ``kz_router``
+     - one source per open output lane, no flit on a link that is not sending,
+       no TREADY or credit while disabled
    * - ``kz_fifo``
      - no overflow, no underflow
    * - ``kz_rr_arbiter``
@@ -949,11 +952,16 @@ all simulations.
        head, recovery only of a routed head without a grant, popped flit is the
        granted one, route written only into an unrouted record, discarded
        packets hidden, credits within the lane depth, no credit while
-       ``tx_live`` is low, port 0 head shown only when complete
+       ``tx_live`` is low, port 0 head shown only when complete, one close per
+       open packet, at most one synthesized tail at a time, reroute and timeout
+       only of a routed front head without a grant
    * - ``kz_input_port``
      - one lane granted per cycle, recovery only on the adaptive lane and one at
        a time, a response exactly one cycle after each lookup grant with its
-       lane, order queue within bounds, pop follows grant
+       lane, order queue within bounds, pop follows grant, no reroute or timeout
+       of a granted head, timeout only on the escape and control lanes,
+       releases never exceed the bound packets, retry queue within bounds, owed
+       event counts fit
    * - ``kz_route_minimal``
      - no ports for an absent dimension or for this node
    * - ``kz_route_lookup``
@@ -973,45 +981,55 @@ all simulations.
        empty register it claimed, receive credits plus FIFO fill within the
        depth, received flits one flit long
    * - ``kz_allocator``
-     - one grant per input port, no recovery with a grant, one take per
-       output with a credit on a live port, crossbar setting follows the take,
-       as many grants as takes, credit flag equal to a nonzero count, counts
-       rising by one per cycle at most
+     - one grant per input port, no recovery, reroute or timeout with a
+       grant, timeout only during an epoch change, one take per output with a
+       credit on a live port, crossbar setting follows the take, drained
+       settings without a take, as many grants as takes and drained grants,
+       credit flag equal to a nonzero count, counts rising by one per cycle at
+       most
    * - ``kz_vc_alloc``
      - one output VC per packet, held VC stable until the tail, body flits only
        on a held VC, one owner per output VC matching its busy flag, no
-       discarded route shown, one-hot pick
+       discarded route shown, one-hot pick, drain only on a held VC whose head
+       was switched, reroute only without a grant or an allocation, at most one
+       of reroute, recovery and timeout
    * - ``kz_sw_alloc``
      - one chosen lane that requests, one target, adaptive chosen at the
        fairness limit, speculative grant only with VC allocation, firm requests
-       first, one winner per output
+       first, one winner per output, drained grants firm and without a credit
    * - ``kz_deadlock_detector``
-     - no recovery with a grant, recovery only of a blocked head, recovery
-       clears the counter
+     - no release with a grant, release only of a blocked head, release
+       clears the counter, escape and control releases only during an epoch
+       change
    * - ``kz_crossbar``
      - selected input valid and in range, each input flit switched to one
        output
    * - ``kz_output_port``
      - depth fits the counter, count within the depth, take only with a credit,
-       counters zero after a drop, send only while ``tx_live``
+       counters zero after a drop, send only while ``tx_live``, drained flits
+       never sent, a flit sent or discarded but not both, marker queues within
+       their depth, held counts never negative and within bounds, a drop
+       releases every held head
    * - ``kz_link_monitor``
      - ``tx_live`` implies ``rx_live``, a low ``link_up`` clears both
    * - ``kz_local_ingress``
      - AXI4-Stream hold rules, accept only enabled and with a credit, credit
-       within the depth, head framing, at most nine flits, one event per cycle
+       within the depth, head framing, at most nine flits, one event per cycle,
+       throttle gap kept during an epoch change, mailbox flit one control flit,
+       taken only in a cycle without a write and within two cycles
    * - ``kz_local_egress``
      - lane code legal, head framing, AXI4-Stream hold rules, no gap inside a
-       packet, one lane at a time, credits within the depth
+       packet, one lane at a time, credits within the depth, no control flit
    * - ``kz_regs``
      - APB4 protocol, PSLVERR only on completion, wait states only for
-       controller operations, request is a pulse, legal radices
-
-Not built yet
--------------
-
-Link-fault handling (poisoned tails on a link drop, output drain, re-routing of
-unsent heads), retire with the drain and resident counters, control messages
-with the mailbox and relay, injection throttling, the escape timeout during an
-epoch change, the event FIFO and the interrupt are not built yet. Control-lane
-flits are routed like escape flits meanwhile and reach egress with TUSER
-``control`` set.
+       controller operations, request is a pulse, legal radices, mailbox
+       commands are pulses, a send only to a free register while enabled and
+       with a legal port, a pop only of a waiting flit, ``irq_o`` registered,
+       error bit sticky
+   * - ``kz_counters``
+     - no decrease without a clear, saturation holds, a clear keeps the
+       increment of its cycle
+   * - ``kz_event_fifo``
+     - fill within the depth, no pop when empty, one entry picked per cycle
+       and one whenever an event waits, waiting events kept until picked, a
+       drop sets overflow, entry type never 0
