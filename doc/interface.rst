@@ -928,10 +928,11 @@ is disabled, because a buffered head is compared with ``NODE`` and
 In the masks of a table entry, bit i stands for network port i+1. Bank states
 are 0 free, 1 loaded, 2 current and 3 draining.
 
-Counters are 32 bits, saturate, and clear on any write. An event counted in cycle
-*t* shows in a counter read whose access cycle is *t*\ +3 or later. A clearing
-write in access cycle *w* removes exactly what a read in cycle *w* would return,
-and keeps the events from cycle *w*\ -2 on, so no event is lost or counted twice.
+Counters are 32 bits, saturate, and clear on any write. An event that happens
+in cycle *t* shows in a counter read whose access cycle is *t*\ +3 or later. A
+clearing write in access cycle *w* removes exactly what a read in cycle *w*
+would return, and keeps the events from cycle *w*\ -2 on, so no event is lost
+or counted twice.
 
 Writing ``TABLE_DATA`` stores the entry at (bank, index) of ``TABLE_ADDR`` and
 then increments the index, wrapping at 4,095. The bank must be free, otherwise
