@@ -556,25 +556,6 @@ draining) is registered from the same next state, so it changes together with
 the bank states. The RAM controls are driven from registers, because the lookup
 arbiter uses them to hold off the bank in the same cycle.
 
-Resident counts
-~~~~~~~~~~~~~~~
-
-``count_i`` brings a ``kz_resident_delta_t`` from each input port (index 0 to
-6) and each output port (7 to 13). The increments and decrements of each bank
-are summed in one registered stage and added to the 8-bit count in the next, so
-a change presented in cycle *t* is in ``drain_o`` from cycle *t*\ +2. The stage
-also registers whether the bank had any change, and the 24-bit event counter
-adds that bit. The event counter therefore counts cycles with a change rather
-than changes, and wraps.
-
-A retire of bank *b* in cycle *t* is accepted when the bank is draining, its
-registered count is zero (covering changes up to cycle *t*\ -2), the sum stage
-holds no change of it (cycle *t*\ -1), and no input or output port presents an
-increment for it in cycle *t*. The bank is free at the end of cycle *t*, and
-done and the error bit answer in cycle *t*\ +1. Heads written into an input
-lane in cycle *t* are bound from the bank state of cycle *t*\ +1, so they bind
-to no bank. Reset clears the counts and event counters and frees both banks.
-
 .. list-table::
    :header-rows: 1
    :widths: 28 14 28 30
@@ -612,6 +593,25 @@ Cycles are counted from the request pulse in cycle 0. During a table write the
 word is read in cycle 1, merged with the new entry in cycle 2 and written back
 in cycle 3. A table read of a live bank takes its RAM from the lookup pipeline
 for one cycle.
+
+Resident counts
+~~~~~~~~~~~~~~~
+
+``count_i`` brings a ``kz_resident_delta_t`` from each input port (index 0 to
+6) and each output port (7 to 13). The increments and decrements of each bank
+are summed in one registered stage and added to the 8-bit count in the next, so
+a change presented in cycle *t* is in ``drain_o`` from cycle *t*\ +2. The stage
+also registers whether the bank had any change, and the 24-bit event counter
+adds that bit. The event counter therefore counts cycles with a change rather
+than changes, and wraps.
+
+A retire of bank *b* in cycle *t* is accepted when the bank is draining, its
+registered count is zero (covering changes up to cycle *t*\ -2), the sum stage
+holds no change of it (cycle *t*\ -1), and no input or output port presents an
+increment for it in cycle *t*. The bank is free at the end of cycle *t*, and
+done and the error bit answer in cycle *t*\ +1. Heads of its epoch written into
+an input lane in cycle *t* are bound from the bank state of cycle *t*\ +1, so
+they bind to no bank. Reset clears the counts and event counters and frees both banks.
 
 Mailbox
 -------
