@@ -318,7 +318,7 @@ blocked like adaptive heads (see Deadlock detection). A head that reaches the
 threshold is ejected to port 0 with the escape timeout cause and keeps its lane
 and its binding. An escape packet then leaves on egress for reinjection, and a
 control flit goes to the mailbox. Each timeout counts in ``CNT_TIMEOUT``.
-Outside an epoch change escape and control heads never time out.
+Outside an epoch change escape and control heads do not time out.
 
 Deadlock detection
 ------------------
@@ -353,16 +353,16 @@ have no ordering.
 Link faults
 -----------
 
-A link drop cuts the packets that cross it. The router closes every packet cut
-on its own side, so a packet always ends with a tail, poisoned when flits were
-lost, and it counts what it discards. A network port stops receiving and sending
+A link drop cuts the packets that cross it. The router closes each packet cut
+on its side of the link, and a packet therefore always ends with a tail,
+poisoned when flits were lost. What it discards is counted. A network port stops receiving and sending
 in the cycle after ``link_up`` falls. Port 0 does the same in the cycle after
 ``CTRL.enable`` clears.
 
 Receive side
 ~~~~~~~~~~~~
 
-In the cycle after a port stops receiving, every lane of that port with an open
+In the cycle after a port stops receiving, each lane of that port with an open
 packet closes it. When the lane still holds a flit of that packet that has not
 been switched, the last such flit becomes a poisoned tail. Otherwise the lane
 adds a poisoned tail with data 0 behind the flits already switched, which takes
@@ -375,15 +375,15 @@ arrive after the port receives again are link protocol errors.
 Transmit side
 ~~~~~~~~~~~~~
 
-When a port stops sending in cycle *d*, every packet whose head has already been
+When a port stops sending in cycle *d*, a packet whose head has already been
 switched toward it is drained. Its output lane is marked at the end of cycle *d*
 and stays marked until the packet's tail has been switched, even when the link
-sends again meanwhile, so no headless flit goes out on fresh credits. The
+sends again meanwhile. This keeps headless flits off fresh credits. The
 remaining flits are switched from cycle *d*\ +1 on without credits and discarded
 at the output register. The flit in the output register in cycle *d* is not
 sent, and a flit crossing the switch in cycle *d* is discarded in cycle *d*\ +1.
-Every discarded flit counts in ``CNT_DRAIN_FLIT``, and every discarded tail in
-``CNT_DRAIN``, so each drained packet counts once there. While the port is not
+Each discarded flit counts in ``CNT_DRAIN_FLIT``, and each discarded tail in
+``CNT_DRAIN``, which counts a drained packet once. While the port is not
 sending, only drained packets are switched toward it.
 
 A head that holds an output lane on a port that is not sending and has not been
@@ -393,9 +393,9 @@ candidate ports have all stopped sending, unless it goes to port 0. Route comput
 runs again for it with the links live at that time, ahead of heads that wait for
 their first route. Escape and control heads look up their bound bank again, and
 a recovered head looks up its escape route again in the bank it is bound to. A
-head is never handed back in a cycle in which it is granted, and a handback goes
+head is not handed back in a cycle in which it is granted, and a handback goes
 before a recovery or a timeout of the same head in the same cycle. Escape and
-control heads therefore never wait on a dead output. They leave on another legal
+control heads therefore do not wait on a dead output. They leave on another legal
 output or are ejected as a lost escape path.
 
 The table lists what a drop loses and where it is counted.
@@ -482,24 +482,24 @@ Throttling and the mailbox
 
 While a bank is loaded or draining, the first beat of a new packet (``first``
 set, ``reinject`` clear) is accepted only ``THROTTLE_GAP`` or more cycles after
-the previous such beat was accepted. The gap is measured from every accepted
+the previous such beat was accepted. The gap is measured from each accepted
 first beat of a new packet, outside an epoch change too and also when the packet
-is then dropped, so it holds across the start of a change. TREADY for a first
-beat depends on that beat's TUSER, so a throttled first beat sees TREADY low
-while a reinjected one can be accepted. A write to ``THROTTLE_GAP`` applies from
+is then dropped, and it therefore holds across the start of a change. TREADY
+for a first beat depends on that beat's TUSER. A throttled first beat sees
+TREADY low while a reinjected one can be accepted. A write to ``THROTTLE_GAP`` applies from
 the next new packet on. A gap of 0 turns throttling off. Reinjected packets and
-mailbox messages are never throttled.
+mailbox messages are not throttled.
 
 A mailbox message enters the control lane of port 0's input from the same input
 stage as ingress, in a cycle in which ingress writes nothing. While a message
-that has a credit waits, TREADY is low for a cycle, so the message is taken
-within two cycles at the cost of one ingress bubble.
+that has a credit waits, TREADY is low for a cycle. The message is taken within
+two cycles at the cost of one ingress bubble.
 
 Egress
 ~~~~~~
 
 Egress (AXI4-Stream master) is store-and-forward per lane, for the adaptive and
-escape lanes. Control-lane flits go to the mailbox and never reach egress. A
+escape lanes. Control-lane flits go to the mailbox instead. A
 packet is presented only when its tail is buffered, and then streams without a
 gap caused by the network. Packets of the two lanes are presented whole,
 round-robin. A poisoned packet is discarded inside the router and counted. TDATA
@@ -536,8 +536,8 @@ the local input lane.
 
 The router does not wait for reinjection before it ejects more packets. Escape
 heads from other nodes keep arriving and being ejected while a path stays lost,
-and timeout ejections go on for as long as the epoch change lasts, so no finite
-amount of storage covers every case from the router's side alone. Egress
+and timeout ejections go on for as long as the epoch change lasts. No finite
+amount of storage follows from the router's side alone. Egress
 delivers at most one flit per cycle. The input lanes can hold 7 x (16 + 10) =
 182 flits that may be ejected, and egress holds 26 more. The local node must
 follow these rules.
@@ -553,7 +553,7 @@ Control messages and the mailbox
 
 Firmware sends and receives one-flit control messages through the mailbox. A
 message travels on the control lane and is routed as described under Routing.
-Control-lane flits that leave the router on port 0 go into the mailbox, never to
+Control-lane flits that leave the router on port 0 go into the mailbox, not to
 egress.
 
 Firmware writes the payload into ``MBOX_TX_DATA0`` to ``MBOX_TX_DATA2`` and
@@ -612,8 +612,8 @@ free register before it loads. A write to ``MBOX_TX_CMD`` is refused with
 PSLVERR, and sends nothing, when TX busy is set in its access cycle, while the
 router is disabled, or when the neighbour bit is set with a port outside 1 to 6.
 An accepted send reaches the mailbox in the next cycle and loads even if a
-report claimed the register in between, and the report waits, so an accepted
-message is never lost to a report. Clearing ``CTRL.enable`` empties the
+report claimed the register in between. The report waits, and an accepted
+message is not lost to a report. Clearing ``CTRL.enable`` empties the
 transmit register, and a message that port 0 had not taken is lost.
 
 Fault reports
@@ -625,9 +625,9 @@ link-up report. Sending is the "port sending" bit of ``LINK_STATUS``. A port
 has one pending report of each kind. Reports go out from the transmit register
 when firmware has nothing to send, ports in round-robin order. When both kinds
 are pending for a port, the kind that matches the present link state goes
-last, so the last report of a port gives its present state. Link edges while
-reports are off are not reported later, so links already sending when reports
-are turned on send nothing. Clearing ``FAULT_REPORT`` enable or
+last, and the last report of a port gives its present state. Link edges while
+reports are off are not reported later. Links already sending when reports are
+turned on send nothing. Clearing ``FAULT_REPORT`` enable or
 ``CTRL.enable`` drops the pending reports.
 
 A report is a control message to the ``FAULT_REPORT`` destination with the
@@ -654,7 +654,7 @@ Receiving
 
 Control flits that leave on port 0 are pushed into a receive FIFO of
 ``MailboxDepth`` flits, which keeps all 128 data bits of each, the header
-included, so firmware sees the source, the epoch and any ejection cause.
+included, and firmware sees the source, the epoch and any ejection cause.
 ``MBOX_STATUS`` gives the fill and whether a flit is there. ``MBOX_RX_DATA0``
 to ``MBOX_RX_DATA3`` show the oldest flit and read 0 when the FIFO is empty. A
 write to ``MBOX_RX_POP`` removes the oldest flit in the next cycle, and is
@@ -931,8 +931,8 @@ are 0 free, 1 loaded, 2 current and 3 draining.
 Counters are 32 bits, saturate, and clear on any write. An event that happens
 in cycle *t* shows in a counter read whose access cycle is *t*\ +3 or later. A
 clearing write in access cycle *w* removes exactly what a read in cycle *w*
-would return, and keeps the events from cycle *w*\ -2 on, so no event is lost
-or counted twice.
+would return, and keeps the events from cycle *w*\ -2 on. No event is lost or
+counted twice.
 
 Writing ``TABLE_DATA`` stores the entry at (bank, index) of ``TABLE_ADDR`` and
 then increments the index, wrapping at 4,095. The bank must be free, otherwise
@@ -978,13 +978,13 @@ in "Kolwezi-RTR table epochs".
 A refused command answers PSLVERR and changes nothing. A bank command is taken
 by the bank logic in the first cycle of its access phase (cycle *t*) and
 completes in cycle *t*\ +1 with one wait state. The new bank states hold from
-cycle *t*\ +1, so heads bound and lookups made from that cycle see them. A
+cycle *t*\ +1, and heads bound and lookups made from that cycle see them. A
 commit is a register update, so no port stalls for it. Packets injected after
 a commit carry the new epoch, and adaptive packets may carry any epoch.
 
 An escape or control head is bound at this router in the cycle after it is
 written into an input lane, to the live bank whose epoch equals its header
-epoch, and every lookup for it reads that bank, whatever is armed or committed
+epoch, and each lookup for it reads that bank, whatever is armed or committed
 later. A bank command taken in cycle *t* therefore binds the heads written in
 cycle *t* or later by the new bank states. Adaptive heads and neighbour messages
 from port 0 are not bound. A head that matches no live bank stays unbound, and
@@ -1008,16 +1008,16 @@ count is zero, no change of its count happened in cycle *t*\ -1, and no
 increment of it happens in cycle *t*. The bank is free from cycle *t*\ +1.
 When a retire meets a head of its bank, the outcome follows from the cycle in
 which the head was written. A head written in cycle *t*\ -1 is bound in cycle
-*t*, so the retire is refused. A head written in cycle *t* binds to no bank, so
-the retire is accepted and the head is ejected with the lost escape path
+*t*, and the retire is refused. A head written in cycle *t* binds to no bank.
+The retire is accepted and the head is ejected with the lost escape path
 cause.
 
 Events and interrupt
 --------------------
 
 The event FIFO keeps ``EventDepth`` entries of the events below, with the port
-they happened on and a time stamp, so that firmware can see what happened and in
-which order without polling every counter. Each entry is one 32-bit word.
+they happened on and a time stamp. Firmware sees what happened and in which
+order without polling the counters. Each entry is one 32-bit word.
 
 .. list-table::
    :header-rows: 1
@@ -1085,7 +1085,7 @@ An event that happens in cycle *t* is stamped with the counter value of cycle
 type, and one entry moves into the FIFO per cycle, the lowest type number first
 and the lowest port within a type. An event whose type and port are already
 waiting merges into that entry. Entries of one type that wait together carry the
-stamp of the oldest of them. Every event is still counted in its counter.
+stamp of the oldest of them. Each event is still counted in its counter.
 
 Reading ``EVENT_DATA`` returns the oldest entry and removes it, and reads 0
 without effect when the FIFO is empty. An entry that meets a full FIFO is
@@ -1093,7 +1093,7 @@ dropped and sets the overflow bit of ``EVENT_STATUS``, unless ``EVENT_DATA`` is
 read in that cycle, in which case it is stored. Overflow stays set until it is
 written with 1, and a drop in the cycle of that write sets it again.
 
-``irq_o`` is the OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``, registered, so it
+``irq_o`` is the OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``, registered, and
 follows them one cycle later. The event and mailbox bits of ``IRQ_STATUS`` are
 levels that follow their FIFOs. The error bit is set two cycles after an event
 FIFO drop, a link protocol error or a refused ``BANK_CMD`` write, and stays set
@@ -1116,10 +1116,10 @@ this order.
 4. Set ``CTRL.enable``.
 5. Arm bank 0 with the current epoch and commit it.
 
-Between enable and the commit the router has no live bank, so an escape or
-control head that needs a table is ejected, and a recovery is ejected too.
+Between enable and the commit the router has no live bank. An escape or
+control head that needs a table is ejected then, and so is a recovery.
 
-Clearing ``CTRL.enable`` stops every port from the next cycle on. Packets cut on
+Clearing ``CTRL.enable`` stops all ports from the next cycle on. Packets cut on
 port 0 and on the links are closed and drained as described under Link faults.
 The mailbox transmit register is emptied and pending fault reports are dropped,
 while the receive FIFO keeps its flits.

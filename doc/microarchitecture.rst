@@ -219,11 +219,11 @@ cycle in which it is valid, counted as in the pipeline table.
      - a register per lane, not combinational from this cycle's grant
    * - ``grant``, ``recover``, ``timeout``
      - allocator to input port
-     - combinational in the allocation cycle (cycle 2). A timeout never meets a
-       grant of its lane.
+     - combinational in the allocation cycle (cycle 2). A timeout does not
+       meet a grant of its lane.
    * - ``reroute``
      - allocator to input port
-     - from registered state only, never with a grant of its lane
+     - from registered state only, not with a grant of its lane
    * - ``credit_take``
      - allocator to output port
      - combinational in cycle 2, counted at its end
@@ -338,7 +338,7 @@ without a credit. All of these pulse ``link_error``.
 Closing a packet on a drop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The port registers ``rx_live`` and, in the cycle after it falls, tells every
+The port registers ``rx_live`` and, in the cycle after it falls, tells each
 lane to close its open packet (``close_q``). No flit is written in that cycle.
 When the lane still holds a flit of the packet that has not been granted, the
 last one is marked as a poisoned tail (``cut_q``) and leaves as one. Otherwise the lane sets a flag for a synthesized tail, and once the flits ahead
@@ -377,7 +377,7 @@ port 0. In cycle *t*\ +1 its epoch is compared with the registered bank states
 should two match), and ``bound`` and ``bank`` are written into the record. A
 head that matches nothing is stored unbound. When the head is already in the
 route-compute register, the binding is taken from the compare directly. Adaptive
-heads are never bound at arrival.
+heads are not bound at arrival.
 
 Route compute
 ~~~~~~~~~~~~~
@@ -412,7 +412,7 @@ A route found without a lookup is written into the record at the end of the
 cycle. A lookup frees the candidate register when it is granted, so a port can
 issue a lookup every cycle. The granted request is remembered in ``flight_q``,
 which steers the response of the next cycle into the right record and writes
-the port's own binding into the stored route (the request's, or the current
+the port's binding into the stored route (the request's, or the current
 bank at the grant for a recovery). It also raises the ``recover_hops``,
 ``recover_blocked``, ``dead_dest`` and ``eject`` events. A detour answer with
 no live port is not stored. The head goes into a two-entry retry queue instead
@@ -430,7 +430,7 @@ links of that time. An escape or control head looks up its bound bank again. A
 head taken by ``timeout_i`` on the escape or control lane keeps its record, and
 its route becomes {port 0, ``to_local``, ``eject``, escape timeout} with its
 lane and binding kept. The new route shows in the front register in the next
-cycle. The adaptive lane never times out.
+cycle. The adaptive lane does not time out.
 
 ``kz_route_minimal`` works per dimension. The ring offset is the coordinate
 difference, plus the radix when the difference is negative. The plus direction
@@ -448,7 +448,7 @@ cycle (the cycle after the grant) or its drop cycle. A port presents at most two
 increments and three decrements of a bank in one cycle.
 
 The event pulses are registered. ``truncate``, ``eject_timeout`` and ``eject``
-can arise on several lanes in one cycle, so each keeps a small count of pulses
+can arise on several lanes in one cycle. Each keeps a small count of pulses
 owed and sends one per cycle. An ejection is counted when its route is stored,
 not when it leaves.
 
@@ -502,11 +502,11 @@ the live links (``tx_live`` of the network ports).
    * - Recover
      - As escape in phase 0 on the current bank, on the escape lane.
 
-Every escape and recovery answer read from a RAM is stamped and bound with that
+Each escape and recovery answer read from a RAM is stamped and bound with that
 bank and its epoch, a discard or an ejection included, because the input port
 counts the head in that bank either way. The bank and epoch stored with the
 route are those of the bank at grant time, so a commit that lands before the
-head leaves changes neither its stamp nor the meaning of its phase. Every
+head leaves changes neither its stamp nor the meaning of its phase. Each
 ejection carries the lost escape path cause.
 
 Table banks and RAM
@@ -550,9 +550,9 @@ count test, and does not look at ``enable_i``. The none command is refused.
 
 The bank states, the region flag of the current bank and its epoch
 (``current_epoch_o``, 0 without a current bank) are registers. All of them
-change at the end of the cycle of the bank command, so lookups, binding and
+change at the end of the cycle of the bank command, and lookups, binding and
 ingress see a command from the next cycle. ``change_o`` (a bank is loaded or
-draining) is registered from the same next state, so it changes together with
+draining) is registered from the same next state and changes together with
 the bank states. The RAM controls are driven from registers, because the lookup
 arbiter uses them to hold off the bank in the same cycle.
 
@@ -620,8 +620,8 @@ Mailbox
 transmit side is one holding register of type ``message_t``, loaded from
 ``cmd_i`` on a send or from a pending fault report, and shown on ``tx_flit_o``
 as a finished control flit until ``kz_local_if`` takes it with ``tx_ready_i``.
-The header is formed as the flit leaves, so the epoch is the one current in the
-cycle it is taken.
+The header is formed as the flit leaves, and the epoch is the one current in
+the cycle it is taken.
 
 Fault reports are kept as one pending bit per network port and kind, set on
 the edges of ``link_live_i`` against its registered copy and cleared while the
@@ -629,7 +629,7 @@ router or the reports are disabled. A round-robin arbiter picks the port. A
 report first claims the free register for one cycle (``claim_q``, shown as TX
 busy) and loads in the next unless a firmware send loads in that cycle, in
 which case it claims again later. The send check uses only the register's own
-valid bit, so a send written against the status of the cycle before is never
+valid bit. A send written against the status of the cycle before is not
 refused by the mailbox.
 
 The receive side is a ``kz_fifo`` of ``MailboxDepth`` data words. Control flits
@@ -689,13 +689,13 @@ output VC has a busy flag.
 Dead outputs are handled from registered state only. When the port of a held
 VC has ``tx_live`` low and the head has been switched, the drain flag is set at
 the end of the cycle and is kept until the tail is switched, whatever the link
-does meanwhile, so the VC stays busy until then. A drained lane requests firmly
+does meanwhile, and the VC stays busy until then. A drained lane requests firmly
 without a credit. Its grants take no credit and carry ``drain`` in the crossbar
 setting, and the output port discards the flit. A head that has not been
 switched and either holds a VC on a dead port or, without a VC, has a route
 whose ports are all dead (and is not ``to_local``) gets ``reroute_o``. Its VC is
-free from the next cycle. Such a head holds no credit on the dead port, so a
-reroute never meets a grant, and it goes before a recovery or a timeout of the
+free from the next cycle. Such a head holds no credit on the dead port, and a
+reroute therefore does not meet a grant. It goes before a recovery or a timeout of the
 same head.
 
 Switch allocation
@@ -787,16 +787,16 @@ Held heads
 
 A network port keeps the resident count of the escape and control heads it has
 sent until their credits return. The escape and control lanes each have a
-marker queue as deep as the far end's lane (10 and 1). Every flit switched on
+marker queue as deep as the far end's lane (10 and 1). Each flit switched on
 such a lane without ``drain`` while ``rx_live`` and ``tx_live`` are high
 pushes a marker, which
 records whether the flit is a bound head and its bank. A bound head adds one
 to its bank on ``count_o`` in its crossbar cycle. After ``rx_live`` rises, the
 first *D* credit pulses of a lane (*D* its depth) are the far end advertising
 its buffer, and each later pulse pops the oldest marker. The credit is
-registered first, so a held head is subtracted one cycle after its credit
+registered first, and a held head is subtracted one cycle after its credit
 pulse. In the first cycle that ``rx_live`` is low, one cycle after ``link_up``
-falls, every held head is subtracted at once (up to 11), and credit pulses are
+falls, all held heads are subtracted at once (up to 11), and credit pulses are
 ignored while it stays low. Port 0 holds nothing, because ejection is
 delivery.
 
@@ -828,7 +828,7 @@ A credit is taken for every accepted beat and refunded when the beat is dropped,
 so TREADY does not wait for the checks of the beat before it. A beat accepted in
 cycle *a* is written only if the router is still enabled in cycle *a*\ +1.
 
-Throttling uses one down-counter (``gap_q``). Every accepted first beat of a new
+Throttling uses one down-counter (``gap_q``). Each accepted first beat of a new
 packet (not reinjected) loads it with ``THROTTLE_GAP`` - 1, and it counts down
 to zero, outside epoch changes too. While ``epoch_change_i`` is high and the
 counter is not zero, TREADY is low for a first beat without ``reinject``. The
@@ -837,8 +837,8 @@ counter is cleared while the router is disabled.
 The mailbox flit shares the output register. It is taken (``mbox_ready_o``) when
 it has a credit of port 0's control lane, which ingress counts for it, and
 the beat register is empty, or a poisoned tail waits for an adaptive credit. A
-waiting mailbox flit holds TREADY low while the beat register is full, so the
-register empties and the flit goes within two cycles. A reinjected head pulses
+waiting mailbox flit holds TREADY low while the beat register is full. The
+register then empties and the flit goes within two cycles. A reinjected head pulses
 ``reinject`` as it is written.
 
 .. list-table::
@@ -896,7 +896,7 @@ the first access cycle, and PREADY rises with the done pulse, which also brings
 the read data and the error. The table index and the bitmap word index step
 after a successful data write.
 
-Every event input (``port_events_i``, ``out_events_i``, ``local_events_i``,
+Each event input (``port_events_i``, ``out_events_i``, ``local_events_i``,
 the mailbox arrival, a refused bank command and the link state) is registered
 once, and the counters and the event FIFO work from those registers.
 
@@ -904,8 +904,8 @@ once, and the counters and the event FIFO work from those registers.
 ports and one slot for the local interface or the mailbox, whose pulses are
 added by a registered population count and then a saturating add. An event
 pulse at ``kz_regs`` in cycle *t* is therefore in the counter from cycle *t*\ +3.
-A clearing write loads the registered increment instead of zero, so the pulses
-still in the pipeline are kept and none is lost.
+A clearing write loads the registered increment instead of zero, which keeps the
+pulses still in the pipeline.
 
 ``kz_event_fifo`` keeps one pending port mask and one stamp per event type. An
 event sets its port's bit, and the stamp is taken from the free-running 16-bit
