@@ -72,16 +72,17 @@ none.
      - the pop cycle
      - +1 at the output port for the bank in the route state
    * - credit for that head returns
-     - the cycle the credit pulse arrives
+     - the cycle after the credit pulse arrives (the pulse is registered)
      - -1 at the output port
    * - link drops
-     - the cycle ``link_up`` falls
+     - the cycle after ``link_up`` falls, when the port stops receiving
      - every head the output port still holds is released
    * - router reset
      - reset
      - counts and event counters are cleared
 
-The event counter of a bank counts every one of these changes. The resident
+The event counter of a bank moves by one in every cycle that brings any of
+these changes to it, even when an increment and a decrement cancel. The resident
 count needs 8 bits, because one router holds at most 60 escape packets, 7
 control flits, 7 recovered heads and 66 heads waiting for credits. The event
 counter has 24 bits. After the last commit no packet of the old epoch is
