@@ -673,8 +673,9 @@ Registers
 
 The APB4 slave decodes a 12-bit byte address. Every access takes two cycles
 except bank commands and the table and bitmap data ports, which add wait states.
-PSTRB and PPROT are ignored, so every write stores a whole word. A refused
-access answers PSLVERR and changes nothing. PREADY is low while the router is in
+PSTRB and PPROT are ignored, so every write stores a whole word. A write to a
+read-only register is ignored and a read of a write-only register returns 0,
+both without PSLVERR. A refused access answers PSLVERR and changes nothing. PREADY is low while the router is in
 reset, and an access whose setup phase is in the first cycle after reset
 completes normally.
 
