@@ -2,7 +2,8 @@
 //
 // A counter runs while its input VC shows a routed head for another router on
 // the lane's own route lane and that head gets no switch grant, on the escape
-// and control lanes only while armed_i is set. The threshold compare is
+// and control lanes only while armed_i is set. The route's ports are not read,
+// so an adaptive head with no port or no live port is counted too. The threshold compare is
 // registered, and the head is released (adaptive recovery, escape and control
 // timeout) in a later cycle in which it again has no grant, so a head that wins
 // the switch always leaves on the VC it holds. A recovered head on the adaptive

@@ -234,7 +234,10 @@ module kz_vc_alloc
 
   // Dead outputs, from registered state only. A head that has not been
   // switched cannot hold a credit on a dead output, so a reroute never meets a
-  // grant.
+  // grant. A head without a VC is rerouted for dead ports only on the escape
+  // and control lanes, whose lookup ejects it when nothing legal is live. An
+  // adaptive route waits for a link or for the deadlock detector, because every
+  // link is down for a while after enable.
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
       for (int unsigned lane = 0; lane < NumLanes; lane++) begin
@@ -243,6 +246,7 @@ module kz_vc_alloc
             front_i[port][lane].routed;
         held_dead[port][lane] = (vc_port(held_vc_q[port][lane]) & ~out_live_i) != '0;
         no_live_port = !front_i[port][lane].route.to_local &&
+            front_i[port][lane].route.lane != LaneAdaptive &&
             (front_i[port][lane].route.ports & out_live_i) == '0;
         drain_set[port][lane] = held_q[port][lane] && started_q[port][lane] &&
             held_dead[port][lane];

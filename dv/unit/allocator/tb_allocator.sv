@@ -80,6 +80,7 @@ module tb_allocator;
   int blocked_count[NumPorts][NumLanes];
   bit started[NumPorts][NumLanes];
   bit draining[NumPorts][NumLanes];
+  bit live_seen[NumPorts][NumLanes];
   threshold_t previous_threshold;
   int upper_wait[NumPorts];
   int lower_wait[NumPorts];
@@ -205,7 +206,9 @@ module tb_allocator;
           route = escape_route(LaneEscape);
         end else begin
           route.lane  = LaneAdaptive;
-          route.ports = rng.chance(3) ? '0 : {some_network_ports(3), 1'b0};
+          // An empty set waits for the detector, so only with a threshold
+          route.ports = (rng.chance(3) && threshold_setting != '0) ? '0 :
+              {some_network_ports(3), 1'b0};
         end
       end
       LaneEscape: route = escape_route(LaneEscape);
@@ -295,6 +298,7 @@ module tb_allocator;
         blocked_count[port][lane] = 0;
         started[port][lane] = 1'b0;
         draining[port][lane] = 1'b0;
+        live_seen[port][lane] = 1'b0;
       end
       live[port] = 1'b1;
       live_delay[port] = 0;
@@ -536,27 +540,32 @@ module tb_allocator;
     return mask;
   endfunction
 
-  // A head that has not started and whose every candidate is down must go
-  // back to route compute. One that holds a VC on a down output must too, and
-  // the model sees a VC only once its head is switched, so there it checks that
-  // some candidate is down.
+  // A head on the escape or control route lane that has not started and whose
+  // every candidate is down must go back to route compute. One that holds a VC
+  // on a down output must too, and the model sees a VC only once its head is
+  // switched, so there it checks that some candidate is down. An adaptive route
+  // that never had a live candidate holds no VC and waits for the detector.
   function automatic void check_reroute();
     for (int port = 0; port < NumPorts; port++) begin
       for (int lane = 0; lane < NumLanes; lane++) begin
         kz_vc_front_t value;
         bit shown;
+        bit all_down;
         bit must;
         bit may;
         value = front[port][lane];
         shown = value.valid && value.head && value.routed && !started[port][lane];
-        must = shown && !value.route.to_local && (value.route.ports & live_mask()) == '0;
-        may = must || (shown && (candidates(value.route) & ~live_mask()) != '0);
+        all_down = shown && !value.route.to_local && (value.route.ports & live_mask()) == '0;
+        must = all_down && value.route.lane != LaneAdaptive;
+        may = must || (shown && (candidates(value.route) & ~live_mask()) != '0 &&
+            (value.route.lane != LaneAdaptive || live_seen[port][lane]));
         if (must && !reroute[port][lane]) begin
           fail($sformatf("input %0d lane %0d: head with every output down not rerouted", port,
                          lane));
         end
         if (reroute[port][lane] && !may) begin
-          fail($sformatf("input %0d lane %0d rerouted with its outputs up", port, lane));
+          fail($sformatf("input %0d lane %0d rerouted with its outputs up or without a VC", port,
+                         lane));
         end
         if (reroute[port][lane] && grant[port][lane]) begin
           fail($sformatf("input %0d lane %0d rerouted and granted together", port, lane));
@@ -680,6 +689,21 @@ module tb_allocator;
               blocked_count[port][lane] + 1 : MaxCount;
         end else begin
           blocked_count[port][lane] = 0;
+        end
+      end
+    end
+
+    // Shown heads that ever had a live candidate, the only ones that can hold a VC
+    for (int port = 0; port < NumPorts; port++) begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        kz_vc_front_t value;
+        value = front[port][lane];
+        if (value.valid && value.head && value.routed && !grant[port][lane] &&
+            !recover[port][lane] && !reroute[port][lane] && !timeout[port][lane]) begin
+          live_seen[port][lane] = live_seen[port][lane] ||
+              (candidates(value.route) & live_mask()) != '0;
+        end else begin
+          live_seen[port][lane] = 1'b0;
         end
       end
     end
@@ -1426,6 +1450,97 @@ module tb_allocator;
     end
   endtask
 
+  // Every link is down for a while after enable. An adaptive head whose
+  // outputs are all down waits and leaves as soon as one comes up. Left down,
+  // it is recovered at the threshold, and so is one with no output at all. An
+  // escape head with every output down goes back to route compute at once.
+  task automatic test_dead_adaptive_waits();
+    int recover_cycle[NumPorts];
+    int reroute_cycle;
+    bit left;
+    kz_route_t eject;
+    rng = new(150);
+    reset_dut();
+    quiet_settings();
+    return_min = 1;
+    return_max = 4;
+    threshold_setting = threshold_t'(10);
+    for (int out = 1; out < NumPorts; out++) begin
+      link_down(out);
+    end
+    run_cycle();
+
+    push_packet(1, LaneAdaptive, 3, adaptive_to(port_mask_t'(3 << 3)), 0);
+    repeat (6) begin
+      run_cycle();
+      if (seen_grant[1] != '0 || seen_reroute[1] != '0 || seen_recover[1] != '0) begin
+        fail("adaptive head with its outputs down did not wait");
+      end
+    end
+    link_back(4);
+    left = 1'b0;
+    for (int i = 0; i < 12; i++) begin
+      run_cycle();
+      if (seen_reroute[1] != '0 || seen_recover[1] != '0) begin
+        fail("waiting adaptive head released after its output came up");
+      end
+      left |= seen_grant[1][LaneAdaptive] && seen_take[4][LaneAdaptive];
+    end
+    if (!left || !model_empty()) begin
+      fail("waiting adaptive head did not leave on the output that came up");
+    end
+    link_down(4);
+    run_cycle();
+
+    eject = escape_to(port_mask_t'(1 << PortLocal));
+    eject.to_local = 1'b1;
+    eject.eject = 1'b1;
+    eject.eject_cause = EjectLostPath;
+    push_packet(2, LaneAdaptive, 2, adaptive_to(port_mask_t'(1 << 5)), 0);
+    push_packet(3, LaneAdaptive, 1, adaptive_to('0), 0);
+    push_packet(5, LaneEscape, 2, escape_to(port_mask_t'(1 << 6)), 0);
+    recover_cycle = '{None, None, None, None, None, None, None};
+    reroute_cycle = None;
+    for (int i = 0; i < 14; i++) begin
+      run_cycle();
+      for (int port = 2; port <= 3; port++) begin
+        if (seen_recover[port][LaneAdaptive] && recover_cycle[port] == None) begin
+          recover_cycle[port] = i;
+        end
+        if (seen_reroute[port][LaneAdaptive] && recover_cycle[port] == None) begin
+          fail($sformatf("input %0d adaptive head rerouted before its recovery", port));
+        end
+      end
+      // The lookup of a head with no live legal output ejects it
+      if (seen_reroute[5][LaneEscape]) begin
+        if (reroute_cycle == None) begin
+          reroute_cycle = i;
+        end
+        queue[5][LaneEscape][0].route = eject;
+      end
+    end
+    for (int port = 2; port <= 3; port++) begin
+      if (recover_cycle[port] != 10) begin
+        fail($sformatf("input %0d recovered after %0d cycles with every output down, expected 10",
+                       port, recover_cycle[port]));
+      end
+    end
+    if (reroute_cycle != 0) begin
+      fail($sformatf("escape head with every output down rerouted after %0d cycles",
+                     reroute_cycle));
+    end
+
+    for (int out = 1; out < NumPorts; out++) begin
+      link_back(out);
+    end
+    for (int i = 0; i < 200 && !model_empty(); i++) begin
+      run_cycle();
+    end
+    if (!model_empty()) begin
+      fail("packets left after the dead-output test");
+    end
+  endtask
+
   // Heads for the local port are never counted as blocked. The egress
   // credits run out first, then a local head waits far past its threshold.
   task automatic test_local_not_counted();
@@ -1504,6 +1619,7 @@ module tb_allocator;
     test_drop_allocated();
     test_flap_during_drain();
     test_timeout_in_change();
+    test_dead_adaptive_waits();
 
     if (errors == 0) begin
       $display("TEST PASSED");
