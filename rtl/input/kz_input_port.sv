@@ -8,8 +8,8 @@
 // and through the shared table lookup otherwise. Escape and control heads are
 // bound to the bank of their epoch in the cycle after they are written, and the
 // port reports every binding, recovery and bound tail that leaves as a resident
-// count change. Heads taken for recovery, heads that found no live output and
-// heads handed back by the allocator go to route compute ahead of new heads.
+// count change. Heads taken for recovery and heads handed back by the allocator
+// go to route compute ahead of new heads.
 module kz_input_port
   import kz_pkg::*;
 #(
@@ -92,7 +92,6 @@ module kz_input_port
     logic         neighbour;
     net_mask_t    neighbour_port;
     lookup_kind_e kind;
-    logic         blocked;
     logic         escape_lane;
     logic         fresh;
     logic         bound;
@@ -106,12 +105,6 @@ module kz_input_port
     node_t  dest;
   } recovery_t;
 
-  // Head whose detour answer had no live port
-  typedef struct packed {
-    index_t packet;
-    node_t  dest;
-  } retry_t;
-
   typedef enum logic [1:0] {
     CauseNone    = 2'd0,
     CauseHops    = 2'd1,
@@ -124,9 +117,7 @@ module kz_input_port
     logic           valid;
     lane_e          lane;
     index_t         packet;
-    node_t          dest;
     recover_cause_e cause;
-    logic           detour;
     logic           escape_lane;
     logic           bound;
     logic           bank;
@@ -233,7 +224,6 @@ module kz_input_port
   logic       in_region;
   logic       direct;
   logic       needs_lookup;
-  logic       stranded;
   logic       neighbour_dead;
   logic       candidate_bound;
   logic       candidate_bank;
@@ -249,12 +239,12 @@ module kz_input_port
   );
 
   // The region flag may change under a waiting head, so it is read live, and so
-  // are the live links
+  // are the live links. A minimal head with every minimal link down keeps the
+  // whole minimal set and waits for a link or for the deadlock detector.
   assign in_region = Cfg.DetourTable && region_i;
   assign direct = candidate_q.at_self || candidate_q.mailbox || candidate_q.neighbour;
   assign needs_lookup = !direct && ((candidate_q.kind != LookupDetour) || in_region);
   assign live_minimal = minimal_ports & link_live_i;
-  assign stranded = !direct && !needs_lookup && (live_minimal == '0);
   assign neighbour_dead = (candidate_q.neighbour_port & link_live_i) == '0;
   assign candidate_bound = candidate_q.fresh ? bind_bound : candidate_q.bound;
   assign candidate_bank = candidate_q.fresh ? bind_bank : candidate_q.bank;
@@ -277,26 +267,18 @@ module kz_input_port
       compute_route.ports = {candidate_q.neighbour_port, 1'b0};
       compute_route.lane  = LaneControl;
     end else begin
-      compute_route.ports = {live_minimal, 1'b0};
+      compute_route.ports = {(live_minimal != '0) ? live_minimal : minimal_ports, 1'b0};
       compute_route.lane  = LaneAdaptive;
     end
   end
 
-  // Lookup request: recovery, then heads with no live detour port, then the
-  // candidate
-  retry_t       retry_head;
-  logic         retry_empty;
-  logic         retry_full;
-  logic   [1:0] retry_count;
-  logic         retry_push;
-  logic         retry_pop;
-  logic         candidate_request;
-  logic         candidate_done;
-  logic         granted;
-  logic         recover_grant;
+  // Lookup request, recovery first
+  logic candidate_request;
+  logic candidate_done;
+  logic granted;
+  logic recover_grant;
 
-  assign candidate_request = candidate_q.valid && needs_lookup && !recovery_q.valid &&
-                             retry_empty;
+  assign candidate_request = candidate_q.valid && needs_lookup && !recovery_q.valid;
 
   always_comb begin
     lookup_req_o = '0;
@@ -305,11 +287,6 @@ module kz_input_port
       lookup_req_o.kind  = LookupRecover;
       lookup_req_o.lane  = LaneAdaptive;
       lookup_req_o.dest  = recovery_q.dest;
-    end else if (!retry_empty) begin
-      lookup_req_o.valid = 1'b1;
-      lookup_req_o.kind  = LookupRecover;
-      lookup_req_o.lane  = LaneAdaptive;
-      lookup_req_o.dest  = retry_head.dest;
     end else begin
       lookup_req_o.valid = candidate_q.valid && needs_lookup;
       lookup_req_o.kind  = candidate_q.kind;
@@ -324,15 +301,13 @@ module kz_input_port
 
   assign granted = lookup_req_o.valid && lookup_gnt_i;
   assign recover_grant = granted && (lookup_req_o.kind == LookupRecover);
-  assign retry_pop = granted && !recovery_q.valid && !retry_empty;
   assign candidate_done = candidate_q.valid &&
-                          ((!needs_lookup && !stranded) || (candidate_request && lookup_gnt_i));
+                          (!needs_lookup || (candidate_request && lookup_gnt_i));
 
   // Route results: the binding is the port's own, and a recovered head routed
-  // again keeps the escape lane. A detour answer with no live port is not stored,
-  // and the head asks for recovery instead.
+  // again keeps the escape lane. A detour answer with no live port is stored as
+  // it is, and the head waits for the deadlock detector.
   kz_route_t response_route;
-  logic      response_empty;
   logic      response_store;
 
   always_comb begin
@@ -344,33 +319,13 @@ module kz_input_port
     end
   end
 
-  assign response_empty = flight_q.detour && (lookup_rsp_i.route.ports == '0) &&
-                          !lookup_rsp_i.route.discard && !lookup_rsp_i.route.eject;
-  assign response_store = flight_q.valid && lookup_rsp_i.valid && !response_empty;
-  assign retry_push = flight_q.valid && lookup_rsp_i.valid && response_empty;
+  assign response_store = flight_q.valid && lookup_rsp_i.valid;
 
   for (genvar l = 0; l < NumLanes; l++) begin : g_route_write
-    assign compute_valid[l] = candidate_q.valid && !needs_lookup && !stranded &&
+    assign compute_valid[l] = candidate_q.valid && !needs_lookup &&
                               (candidate_q.lane == lane_e'(l));
     assign response_valid[l] = response_store && (flight_q.lane == lane_e'(l));
   end
-
-  // At most two heads wait here: no candidate is granted while one does, and
-  // one detour lookup can be answered after the first empty answer
-  kz_fifo #(
-    .Depth (2),
-    .data_t(retry_t)
-  ) u_retry (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .push_i (retry_push),
-    .wdata_i('{packet: flight_q.packet, dest: flight_q.dest}),
-    .pop_i  (retry_pop),
-    .rdata_o(retry_head),
-    .empty_o(retry_empty),
-    .full_o (retry_full),
-    .count_o(retry_count)
-  );
 
   // Heads handed back by the allocator, one pending flag per lane
   logic   [NumLanes-1:0] reroute_q;
@@ -534,7 +489,6 @@ module kz_input_port
         neighbour: control && !FromNetwork && header.neighbour,
         neighbour_port: neighbour_port,
         kind: (escape || recovered) ? LookupEscape : over_budget ? LookupRecover : LookupDetour,
-        blocked: 1'b0,
         escape_lane: recovered,
         fresh: fresh,
         bound: bound,
@@ -544,8 +498,7 @@ module kz_input_port
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A minimal head with no live port asks for recovery in its place, and a head
-  // bound from the binding stage keeps the result
+  // A head bound from the binding stage keeps the result
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       candidate_q <= '0;
@@ -566,10 +519,6 @@ module kz_input_port
       candidate_q.fresh <= 1'b0;
       candidate_q.bound <= candidate_bound;
       candidate_q.bank  <= candidate_bank;
-      if (candidate_q.valid && stranded) begin
-        candidate_q.kind    <= LookupRecover;
-        candidate_q.blocked <= 1'b1;
-      end
     end
   end
 
@@ -606,20 +555,15 @@ module kz_input_port
       if (granted) begin
         flight_q.bound <= current_valid;
         flight_q.bank  <= current_bank;
-        if (recovery_q.valid || !retry_empty) begin
+        if (recovery_q.valid) begin
           flight_q.lane        <= LaneAdaptive;
-          flight_q.packet      <= recovery_q.valid ? recovery_q.packet : retry_head.packet;
-          flight_q.dest        <= recovery_q.valid ? recovery_q.dest : retry_head.dest;
+          flight_q.packet      <= recovery_q.packet;
           flight_q.cause       <= CauseBlocked;
-          flight_q.detour      <= 1'b0;
           flight_q.escape_lane <= 1'b0;
         end else begin
           flight_q.lane        <= candidate_q.lane;
           flight_q.packet      <= candidate_q.packet;
-          flight_q.dest        <= candidate_q.dest;
-          flight_q.cause       <= (candidate_q.kind != LookupRecover) ? CauseNone :
-              candidate_q.blocked ? CauseBlocked : CauseHops;
-          flight_q.detour      <= candidate_q.kind == LookupDetour;
+          flight_q.cause       <= (candidate_q.kind == LookupRecover) ? CauseHops : CauseNone;
           flight_q.escape_lane <= candidate_q.escape_lane;
           if (candidate_q.kind != LookupRecover) begin
             flight_q.bound <= candidate_bound;
@@ -842,14 +786,6 @@ module kz_input_port
   a_release_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(count_o.dec[0]) <= resident[0] + 32'(count_o.inc[0]) &&
     32'(count_o.dec[1]) <= resident[1] + 32'(count_o.inc[1]));
-  a_no_empty_route : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (|compute_valid) |-> compute_route.ports != '0);
-  a_no_empty_answer : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    response_store |-> response_route.ports != '0 || response_route.discard);
-  a_retry_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    retry_push |-> !retry_full);
-  a_retry_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    retry_count <= 2'd2);
   a_owed_fits : assert property (@(posedge clk_i) disable iff (!rst_ni)
     32'(truncate_due) < 2 ** OwedWidth - 1 && 32'(timeout_due) < 2 ** OwedWidth - 1 &&
     32'(eject_due) < 2 ** OwedWidth - 1);

@@ -21,6 +21,7 @@ module tb_input_port_env
   localparam int unsigned LookupWaitCycles = 40;
   localparam int unsigned DrainCycles = 3000;
   localparam int unsigned MaxReports = 30;
+  localparam int unsigned BlockedCycles = 12;
   localparam bit LocalPort = PortIndex == PortLocal;
 
   typedef enum int unsigned {
@@ -42,8 +43,7 @@ module tb_input_port_env
     RouteHops,
     RouteBlocked,
     RouteMailbox,
-    RouteNeighbour,
-    RouteStranded
+    RouteNeighbour
   } route_kind_e;
 
   typedef enum int unsigned {
@@ -107,7 +107,6 @@ module tb_input_port_env
     lane_e       lane;
     kz_route_t   route;
     cause_e      cause;
-    bit          detour;
     bit          escape_lane;
     bit          bound;
     bit          bank;
@@ -201,10 +200,8 @@ module tb_input_port_env
   longint      close_cycle;
   bit          bind_valid;
   int unsigned bind_id;
-  int unsigned retry_list      [$];
-  bit          retry_new;
-  int unsigned retry_id;
   int unsigned empty_percent;
+  int unsigned blocked_cycles;
   int unsigned reroute_set     [$];
   int unsigned expect_inc      [NumBanks];
   int unsigned expect_dec      [NumBanks];
@@ -364,12 +361,13 @@ module tb_input_port_env
     end
   endtask
 
-  // Expected route compute for a head, with the live links of now. A head routed
+  // Expected route compute for a head, with the live links of now. A minimal
+  // head with no live minimal port keeps the whole minimal set. A head routed
   // again after a reroute waits in reroute_set for its lookup instead of the
   // arrival-order queue.
   function automatic packet_t classified(input packet_t head);
     packet_t   p;
-    net_mask_t live_minimal;
+    net_mask_t minimal;
     p = head;
     p.route = '0;
     p.lookup = 1'b1;
@@ -404,16 +402,15 @@ module tb_input_port_env
     end else if (Cfg.DetourTable && region) begin
       p.kind = RouteDetour;
     end else begin
-      live_minimal = kz_tb_common_pkg::minimal_ports(node_cfg.self, p.dest,
-          32'(node_cfg.radix_x), 32'(node_cfg.radix_y), 32'(node_cfg.radix_z)) & link_live;
-      if (live_minimal == '0) begin
-        p.kind = RouteStranded;
-      end else begin
-        p.kind = RouteMinimal;
-        p.lookup = 1'b0;
-        p.route.ports = {live_minimal, 1'b0};
-        p.route.lane = LaneAdaptive;
+      minimal = kz_tb_common_pkg::minimal_ports(node_cfg.self, p.dest,
+          32'(node_cfg.radix_x), 32'(node_cfg.radix_y), 32'(node_cfg.radix_z));
+      if ((minimal & link_live) != '0) begin
+        minimal = minimal & link_live;
       end
+      p.kind = RouteMinimal;
+      p.lookup = 1'b0;
+      p.route.ports = {minimal, 1'b0};
+      p.route.lane = LaneAdaptive;
     end
     return p;
   endfunction
@@ -438,7 +435,7 @@ module tb_input_port_env
   function automatic lookup_kind_e request_kind(input packet_t p);
     case (p.kind)
       RouteDetour: return LookupDetour;
-      RouteHops, RouteStranded, RouteBlocked: return LookupRecover;
+      RouteHops, RouteBlocked: return LookupRecover;
       default: return LookupEscape;
     endcase
   endfunction
@@ -450,7 +447,7 @@ module tb_input_port_env
     if (!p.lookup) begin
       return 1'b1;
     end
-    others = {lookup_order, reroute_set, retry_list};
+    others = {lookup_order, reroute_set};
     foreach (others[n]) begin
       packet_t o;
       o = packets[others[n]];
@@ -756,7 +753,7 @@ module tb_input_port_env
     packet_t      p;
     gnt = 1'b0;
     if (lookup_req.valid !== 1'b1) begin
-      if (recovery_valid || retry_list.size() != 0 || reroute_set.size() != 0 ||
+      if (recovery_valid || reroute_set.size() != 0 ||
           (lookup_order.size() != 0 && packets[lookup_order[0]].arrival < cycle)) begin
         lookup_idle++;
         if (lookup_idle == LookupWaitCycles) begin
@@ -779,13 +776,6 @@ module tb_input_port_env
         known = 1'b1;
         cause = CauseBlocked;
       end
-    end else if (retry_list.size() != 0) begin
-      id = retry_list[0];
-      if (lookup_req.kind == LookupRecover && lookup_req.lane == LaneAdaptive &&
-          lookup_req.dest == packets[id].dest) begin
-        known = 1'b1;
-        cause = CauseBlocked;
-      end
     end else begin
       foreach (reroute_set[n]) begin
         if (request_matches(packets[reroute_set[n]], lookup_req)) begin
@@ -802,13 +792,12 @@ module tb_input_port_env
       end
       if (known) begin
         p = packets[id];
-        cause = (p.kind == RouteHops) ? CauseHops :
-            (p.kind == RouteStranded || p.kind == RouteBlocked) ? CauseBlocked : CauseNone;
+        cause = (p.kind == RouteHops) ? CauseHops : CauseNone;
       end
     end
     if (!known) begin
-      fail($sformatf("lookup request %p matches no waiting head (recovery %b, retries %0d)",
-                     lookup_req, recovery_valid, retry_list.size()));
+      fail($sformatf("lookup request %p matches no waiting head (recovery %b)", lookup_req,
+                     recovery_valid));
       return;
     end
     if (!chance(lookup_percent)) begin
@@ -820,7 +809,6 @@ module tb_input_port_env
     answer.packet = id;
     answer.lane = lookup_req.lane;
     answer.cause = cause;
-    answer.detour = lookup_req.kind == LookupDetour;
     answer.escape_lane = lookup_req.kind == LookupEscape && p.lane == LaneAdaptive;
     has_current = current_of(current);
     if (lookup_req.kind == LookupRecover) begin
@@ -838,8 +826,6 @@ module tb_input_port_env
                                 lookup_req.lane, lookup_req.bound, has_current);
     if (cause == CauseBlocked && recovery_valid) begin
       recovery_valid = 1'b0;
-    end else if (retry_list.size() != 0) begin
-      void'(retry_list.pop_front());
     end else if (from_set) begin
       reroute_set.delete(pick);
     end else begin
@@ -847,19 +833,13 @@ module tb_input_port_env
     end
   endtask
 
-  // Answer for last cycle's grant, stored by the port in this cycle. A detour
-  // with no live port is not stored, and the head asks for recovery next.
+  // Answer for last cycle's grant, stored by the port in this cycle, a detour
+  // with no live port too
   task automatic apply_answer();
     kz_route_t route;
     int unsigned id;
     id = answer.packet;
     route = answer.route;
-    if (answer.detour && route.ports == '0 && !route.discard && !route.eject) begin
-      packets[id].kind = RouteBlocked;
-      retry_new = 1'b1;
-      retry_id = id;
-      return;
-    end
     route.bound = answer.bound;
     route.bank = answer.bank;
     if (answer.escape_lane) begin
@@ -904,8 +884,15 @@ module tb_input_port_env
     return 1'b1;
   endfunction
 
+  // A routed head with no output at all, which the allocator never grants
+  function automatic bit no_output(input kz_vc_front_t seen);
+    return seen.valid === 1'b1 && seen.head && seen.routed && !seen.route.to_local &&
+           seen.route.ports == '0;
+  endfunction
+
   // Allocator partner. A head already recovered onto the escape lane is not
-  // recovered again.
+  // recovered again. A head with no output is recovered after BlockedCycles,
+  // as the deadlock detector would.
   task automatic allocate(input kz_vc_front_t seen[NumLanes], output logic [NumLanes-1:0] grants,
                           output logic [NumLanes-1:0] recovers,
                           output logic [NumLanes-1:0] reroutes,
@@ -913,16 +900,19 @@ module tb_input_port_env
     int unsigned eligible[$];
     int unsigned lane;
     int unsigned id;
+    bit          stuck;
     grants   = '0;
     recovers = '0;
     reroutes = '0;
     timeouts = '0;
     for (int unsigned l = 0; l < NumLanes; l++) begin
       if (grants_on[l] && seen[l].valid === 1'b1 && (!seen[l].head || seen[l].routed) &&
-          waiting[l].size() != 0) begin
+          !no_output(seen[l]) && waiting[l].size() != 0) begin
         eligible.push_back(l);
       end
     end
+    blocked_cycles = no_output(seen[LaneAdaptive]) ? blocked_cycles + 1 : 0;
+    stuck = blocked_cycles >= BlockedCycles;
     if (eligible.size() != 0 && chance(grant_percent)) begin
       lane = eligible[random_below(eligible.size())];
       grants[lane] = 1'b1;
@@ -933,9 +923,9 @@ module tb_input_port_env
     if (!grants[LaneAdaptive] && !recovery_valid && seen[LaneAdaptive].valid === 1'b1 &&
         seen[LaneAdaptive].head && seen[LaneAdaptive].routed && !seen[LaneAdaptive].route.to_local &&
         seen[LaneAdaptive].route.lane == LaneAdaptive && waiting[LaneAdaptive].size() != 0 &&
-        chance(recover_percent)) begin
+        (stuck || chance(recover_percent))) begin
       id = waiting[LaneAdaptive][0].packet;
-      if (32'(packets[id].dest.z) != marker_z) begin
+      if (stuck || 32'(packets[id].dest.z) != marker_z) begin
         recovers[LaneAdaptive] = 1'b1;
         packets[id].kind = RouteBlocked;
         packets[id].lookup = 1'b1;
@@ -1122,10 +1112,6 @@ module tb_input_port_env
       answer.valid = 1'b0;
     end
     serve_lookup(gnt);
-    if (retry_new) begin
-      retry_list.push_back(retry_id);
-      retry_new = 1'b0;
-    end
     allocate(seen, grants, recovers, reroutes, timeouts);
     if (cycle == close_cycle) begin
       close_packets();
@@ -1186,8 +1172,7 @@ module tb_input_port_env
 
   function automatic bit busy();
     if (sending() || pending_valid || answer.valid || recovery_valid ||
-        lookup_order.size() != 0 || retry_list.size() != 0 || reroute_set.size() != 0 ||
-        drop_request) begin
+        lookup_order.size() != 0 || reroute_set.size() != 0 || drop_request) begin
       return 1'b1;
     end
     for (int unsigned l = 0; l < NumLanes; l++) begin
@@ -1236,9 +1221,9 @@ module tb_input_port_env
       n++;
     end
     if (busy()) begin
-      fail($sformatf("port did not drain: waiting %0d %0d %0d, lookups %0d, reroutes %0d, retries %0d",
+      fail($sformatf("port did not drain: waiting %0d %0d %0d, lookups %0d, reroutes %0d",
                      waiting[0].size(), waiting[1].size(), waiting[2].size(), lookup_order.size(),
-                     reroute_set.size(), retry_list.size()));
+                     reroute_set.size()));
       for (int unsigned l = 0; l < NumLanes; l++) begin
         if (waiting[l].size() != 0) begin
           $display("lane %0d front %p, model %p, packet %p", l, front[l], waiting[l][0],
@@ -1352,14 +1337,13 @@ module tb_input_port_env
     packets.delete();
     lookup_order.delete();
     forced_routes.delete();
-    retry_list.delete();
     reroute_set.delete();
     bank_plans.delete();
     pending_valid  = 1'b0;
     answer.valid   = 1'b0;
     recovery_valid = 1'b0;
     bind_valid     = 1'b0;
-    retry_new      = 1'b0;
+    blocked_cycles = 0;
     for (int unsigned l = 0; l < NumLanes; l++) begin
       force_reroute[l] = 1'b0;
       force_timeout[l] = 1'b0;
@@ -1871,8 +1855,8 @@ module tb_input_port_env
     send_percent = 0;
     reroute_percent = 0;
     n = 0;
-    while ((lookup_order.size() != 0 || reroute_set.size() != 0 || retry_list.size() != 0 ||
-            recovery_valid || answer.valid) && n < DrainCycles) begin
+    while ((lookup_order.size() != 0 || reroute_set.size() != 0 || recovery_valid ||
+            answer.valid) && n < DrainCycles) begin
       steps(1);
       n++;
     end
@@ -2156,7 +2140,8 @@ module tb_input_port_env
     set_policy(100, 100, 100);
     set_banks(bank_value(BankCurrent, 4'd2), bank_value(BankFree, 4'd0), 0);
 
-    // Minimal head: the same route, then without one of its ports, then none
+    // Minimal head: the same route, then without one of its ports, then with
+    // none live, when it keeps the whole minimal set
     grants_all(1'b0);
     id = next_packet;
     queue_packet(LaneAdaptive, 3, two_ways, 0, 0, 0, 0);
@@ -2170,8 +2155,9 @@ module tb_input_port_env
     set_links(6'b110_000);
     force_reroute[LaneAdaptive] = 1'b1;
     steps(8);
-    if (packets[id].kind != RouteStranded) begin
-      fail("head with no live minimal port was not recovered");
+    if (!packets[id].seen_routed || packets[id].route.ports != 7'b001_1110) begin
+      fail($sformatf("head with no live minimal port routed to %b, expected its minimal set",
+                     packets[id].route.ports));
     end
     force_reroute[LaneAdaptive] = 1'b1;
     steps(8);
@@ -2249,10 +2235,12 @@ module tb_input_port_env
     end
   endtask
 
-  // Route compute over live links, and detour answers with no live port
+  // Route compute over live links, and detour answers with no live port, which
+  // are shown as answered until the head is recovered
   task automatic test_dead_outputs();
     node_t       target;
     kz_route_t   empty;
+    int unsigned id;
     configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
     set_policy(100, 100, 100);
     set_banks(bank_value(BankCurrent, 4'd6), bank_value(BankFree, 4'd0), 0);
@@ -2274,8 +2262,12 @@ module tb_input_port_env
     empty = '0;
     empty.lane = LaneAdaptive;
     forced_routes.push_back(empty);
+    id = next_packet;
     queue_packet(LaneAdaptive, 2, '{z: 4'd0, y: 4'd0, x: 4'd1}, 0, 0, 0, 0);
     drain();
+    if (packets[id].kind != RouteBlocked || packets[id].route.lane != LaneEscape) begin
+      fail($sformatf("head with an empty detour answer not recovered: %p", packets[id]));
+    end
     forced_routes.push_back(empty);
     forced_routes.push_back(empty);
     queue_packet(LaneAdaptive, 1, '{z: 4'd0, y: 4'd0, x: 4'd1}, 0, 0, 0, 0);
@@ -2400,7 +2392,7 @@ module tb_input_port_env
     timeout_percent = 0;
     neighbour_percent = 0;
     empty_percent = 0;
-    retry_new = 1'b0;
+    blocked_cycles = 0;
     reroute_count = 0;
     timeout_count = 0;
     truncate_flits = 0;
