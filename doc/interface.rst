@@ -256,11 +256,12 @@ most credits.
 3. An adaptive head at a router inside a fault region (the current bank's
    region flag) takes the detour mask of the current bank's entry for its
    destination, masked by the live links, on the adaptive lane. When that set
-   is empty, the head is recovered at once.
+   is empty, the head waits for the deadlock detector.
 4. Any other adaptive head takes every minimal direction in each dimension on the
    adaptive lane, both directions when the offset is exactly k/2, masked by the
    live links. A dimension with radix 1 is absent. When no minimal direction is
-   live, the head is recovered at once.
+   live, the head keeps every minimal direction and leaves as soon as one of
+   them comes up, or is recovered by the deadlock detector.
 5. An escape head takes the up*/down* entry of the bank it is bound to (see
    Tables and epochs). In the up phase the up and down masks are legal, in the
    down phase only the down mask, and the legal set is masked by the live links.
@@ -272,8 +273,8 @@ Recovery routes an adaptive head with the current bank's up*/down* entry on the
 escape lane, in the up phase, and binds it to that bank. The bank and epoch read
 are kept with the packet, so the epoch stamp and the phase come from the same
 bank even if a commit lands before the head leaves. The packet stays on escape
-lanes to its destination. A recovery at once in rules 3 and 4 is counted with
-the recoveries after the blocked-head threshold.
+lanes to its destination. An adaptive head is never recovered on the spot for
+lack of a live output, because every link is down for a while after enable.
 
 A head that goes through a table lookup whose destination is marked in the
 dead-node bitmap is discarded at the input port, one flit per cycle, and counted.
@@ -388,8 +389,9 @@ sending, only drained packets are switched toward it.
 
 A head that holds an output lane on a port that is not sending and has not been
 switched is handed back to route compute, and the output lane is free from the
-next cycle. The same happens to a routed head without an output lane whose
-candidate ports have all stopped sending, unless it goes to port 0. Route compute
+next cycle. The same happens to a routed escape or control head without an
+output lane whose candidate ports have all stopped sending, unless it goes to
+port 0. An adaptive head in that state waits and is counted as blocked. Route compute
 runs again for it with the links live at that time, ahead of heads that wait for
 their first route. Escape and control heads look up their bound bank again, and
 a recovered head looks up its escape route again in the bank it is bound to. A
@@ -830,8 +832,7 @@ completes normally.
      - ``CNT_RECOVER_BLOCKED``
      - RC
      - 0
-     - recoveries after the blocked-head threshold or for lack of a live
-       adaptive output
+     - recoveries after the blocked-head threshold
    * - 0x090
      - ``CNT_RECOVER_HOPS``
      - RC
@@ -1065,8 +1066,7 @@ order without polling the counters. Each entry is one 32-bit word.
      - poisoned packet discarded at egress
      - 0
    * - 8
-     - recovery, after the threshold, the hop budget or for lack of a live
-       output
+     - recovery, after the threshold or the hop budget
      - the input port
    * - 9
      - ejection, for a lost escape path or the escape timeout

@@ -403,8 +403,9 @@ the pipeline table. The candidate is decided in this order:
    handed back, asks for ``LookupEscape`` on its bank and keeps the escape lane.
 6. An adaptive head asks for ``LookupDetour`` while the region flag is set.
 7. Any other adaptive head takes every minimal port that is live, on the
-   adaptive lane, without a lookup. With no live minimal port the candidate
-   turns into a ``LookupRecover`` request with the blocked cause.
+   adaptive lane, without a lookup. With no live minimal port it takes the
+   whole minimal set and waits, as a blocked head, for a link to come up or
+   for the deadlock detector.
 8. An escape or control head asks for ``LookupEscape`` with its phase, its
    ``bound`` flag and its bank.
 
@@ -415,12 +416,11 @@ which steers the response of the next cycle into the right record and writes
 the port's binding into the stored route (the request's, or the current
 bank at the grant for a recovery). It also raises the ``recover_hops``,
 ``recover_blocked``, ``dead_dest`` and ``eject`` events. A detour answer with
-no live port is not stored. The head goes into a two-entry retry queue instead
-and asks for ``LookupRecover`` with the blocked cause.
+no live port is stored as it is, and the head waits for the deadlock detector.
 
 A head taken by the deadlock detector (``recover_i``) has its record marked
 unrouted, and a recovery register requests ``LookupRecover`` for it. The
-recovery register goes first, then the retry queue, then the candidate, so a
+recovery register goes before the candidate, so a
 recovered head is routed again two cycles after it was taken and can allocate
 in the third.
 
@@ -692,8 +692,10 @@ the end of the cycle and is kept until the tail is switched, whatever the link
 does meanwhile, and the VC stays busy until then. A drained lane requests firmly
 without a credit. Its grants take no credit and carry ``drain`` in the crossbar
 setting, and the output port discards the flit. A head that has not been
-switched and either holds a VC on a dead port or, without a VC, has a route
-whose ports are all dead (and is not ``to_local``) gets ``reroute_o``. Its VC is
+switched and either holds a VC on a dead port or, without a VC, has an escape
+or control route whose ports are all dead (and is not ``to_local``) gets
+``reroute_o``. An adaptive route with every port dead is left to the deadlock
+detector. A rerouted head's VC is
 free from the next cycle. Such a head holds no credit on the dead port, and a
 reroute therefore does not meet a grant. It goes before a recovery or a timeout of the
 same head.
@@ -960,7 +962,7 @@ all simulations.
        a time, a response exactly one cycle after each lookup grant with its
        lane, order queue within bounds, pop follows grant, no reroute or timeout
        of a granted head, timeout only on the escape and control lanes,
-       releases never exceed the bound packets, retry queue within bounds, owed
+       releases never exceed the bound packets, owed
        event counts fit
    * - ``kz_route_minimal``
      - no ports for an absent dimension or for this node
