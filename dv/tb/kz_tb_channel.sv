@@ -11,6 +11,12 @@ module kz_tb_channel
   input  logic        recv_up_i,
   input  int unsigned latency_i,
   input  int unsigned credit_latency_i,
+  input  int          trip_lane_i,
+  input  int          trip_beat_i,
+  input  int unsigned trip_id_i,
+  output logic        trip_o,
+  input  kz_flit_t    stray_flit_i,
+  input  kz_credit_t  stray_credit_i,
   input  kz_flit_t    flit_i,
   output kz_flit_t    flit_o,
   input  kz_credit_t  credit_i,
@@ -41,9 +47,23 @@ module kz_tb_channel
   int          balance [NumLanes] = '{0, 0, 0};
   int unsigned sent = 0;
   logic        carried = 1'b0;
+  logic        send_up_q = 1'b0;
+  int unsigned fired_id = 0;
+  int          pin_beat [NumLanes] = '{0, 0, 0};
 
-  logic flit_enters;
-  logic credit_enters;
+  kz_flit_t   line_flit;
+  kz_credit_t line_credit;
+  logic       flit_enters;
+  logic       credit_enters;
+  int         beat_now;
+
+  // Beat of the flit on the pins within its packet, counted over the flits sent while up
+  assign beat_now = flit_i.head ? 0 : pin_beat[int'(flit_i.lane) % NumLanes];
+
+  // The trip looks only at registered state, so it cannot loop through link_up
+  assign trip_o = trip_id_i != fired_id && trip_lane_i >= 0 && carried && send_up_q &&
+      flit_i.valid === 1'b1 && int'(flit_i.lane) == trip_lane_i && beat_now == trip_beat_i;
+
   assign flit_enters = carry_i && send_up_i && flit_i.valid === 1'b1;
   assign credit_enters = carry_i && recv_up_i && credit_i.credit != '0;
 
@@ -53,8 +73,10 @@ module kz_tb_channel
     return latency - 1;
   endfunction
 
-  assign flit_o = carry_i ? flit_line[tap(latency_i)] : '0;
-  assign credit_o = carry_i ? credit_line[tap(credit_latency_i)] : '0;
+  assign line_flit = carry_i ? flit_line[tap(latency_i)] : '0;
+  assign line_credit = carry_i ? credit_line[tap(credit_latency_i)] : '0;
+  assign flit_o = stray_flit_i.valid ? stray_flit_i : line_flit;
+  assign credit_o = kz_credit_t'(line_credit.credit | stray_credit_i.credit);
   assign credits_o = balance;
   assign flits_o = sent;
 
@@ -75,11 +97,23 @@ module kz_tb_channel
     end
   end
 
-  // Hop monitor and framing state
+  // Hop monitor and framing state. A break or a change of link_up in a cycle comes before the
+  // flit shown in that cycle.
   always @(posedge clk_i) begin
-    if (flit_enters) kz_tb_pkg::link_flit(SendNode, SendPort, flit_i);
+    if (line_flit.valid === 1'b1) kz_tb_pkg::fault_link_arrive(SendNode, SendPort, line_flit);
     if (carried && !carry_i) kz_tb_pkg::link_dropped(SendNode, SendPort);
+    if (send_up_q && !send_up_i) kz_tb_pkg::fault_end_down(SendNode, SendPort);
+    if (!send_up_q && send_up_i) kz_tb_pkg::fault_end_up(SendNode, SendPort);
+    if (trip_o) begin
+      fired_id <= trip_id_i;
+      kz_tb_pkg::fault_link_tripped(SendNode, SendPort, flit_i);
+    end
+    if (flit_i.valid === 1'b1 && (send_up_i || send_down_cycles <= FallGrace))
+      kz_tb_pkg::fault_link_pin(SendNode, SendPort, flit_i, send_up_i, flit_enters);
+    if (flit_i.valid === 1'b1 && send_up_i)
+      pin_beat[int'(flit_i.lane) % NumLanes] <= flit_i.tail ? 0 : beat_now + 1;
     carried <= carry_i;
+    send_up_q <= send_up_i;
   end
 
   // Pin rules and the credit account of the sender
@@ -94,7 +128,7 @@ module kz_tb_channel
       kz_tb_pkg::link_error(SendNode, SendPort, "flit sent while link_up is low");
     if (credit_i.credit != '0 && !recv_up_i && recv_down_cycles > FallGrace)
       kz_tb_pkg::link_error(SendNode, SendPort, "credit returned while link_up is low at the receiver");
-    if (credit_o.credit != '0 && up_now <= EarlyCredit)
+    if (line_credit.credit != '0 && up_now <= EarlyCredit)
       kz_tb_pkg::link_error(SendNode, SendPort,
                             $sformatf("credit reached the sender %0d cycles after its link_up rose",
                                       up_now));
@@ -104,7 +138,7 @@ module kz_tb_channel
     end else begin
       for (int lane = 0; lane < NumLanes; lane++) begin
         int next;
-        next = balance[lane] + int'(credit_o.credit[lane]);
+        next = balance[lane] + int'(line_credit.credit[lane]);
         if (flit_enters && int'(flit_i.lane) == lane) next--;
         if (next < 0)
           kz_tb_pkg::link_error(SendNode, SendPort,
