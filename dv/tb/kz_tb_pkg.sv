@@ -48,5 +48,6 @@ package kz_tb_pkg;
   `include "kz_tb_scoreboard.svh"
   `include "kz_tb_env.svh"
   `include "kz_tb_tests.svh"
+  `include "kz_tb_tests_fault.svh"
 
 endpackage

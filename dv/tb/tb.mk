@@ -41,9 +41,23 @@ $(eval $(call net_test,nodetour_worked_example,nodetour,17,+test=worked_example 
 $(eval $(call net_test,norelay_smoke,norelay,18,+test=smoke))
 $(eval $(call net_test,norelay_uniform,norelay,19,+test=uniform +load=300 +cycles=2000))
 
+# Link faults at run time, one router reset alone and the target run, on 4x4x1
+$(eval $(call net_test,fault_drop_adaptive,2d,40,+test=fault_drop +lane=0 +link_latency=4))
+$(eval $(call net_test,fault_drop_adaptive_l6,2d,41,+test=fault_drop +lane=0 +link_latency=6))
+$(eval $(call net_test,fault_drop_escape,2d,42,+test=fault_drop +lane=1 +max_beat=3))
+$(eval $(call net_test,fault_head,2d,43,+test=fault_head))
+$(eval $(call net_test,fault_control,2d,44,+test=fault_control))
+$(eval $(call net_test,fault_recovering,2d,45,+test=fault_recovering))
+$(eval $(call net_test,fault_flap,2d,46,+test=fault_flap))
+$(eval $(call net_test,reset_one,2d,47,+test=reset_one))
+$(eval $(call net_test,fault_target_2d,2d,48,+test=fault_target +cycles=3000))
+$(eval $(call net_test,dead_node_runtime,2d,49,+test=fault_target +dead_node=1 +cycles=3000))
+
 NET_TESTS := smoke uniform uniform_fault dead_node latency latency_region back_to_back recovery \
   egress_backpressure reset_traffic worked_example worked_example_d2 link_skew random_init \
-  uniform_3d nodetour_smoke nodetour_uniform nodetour_worked_example norelay_smoke norelay_uniform
+  uniform_3d nodetour_smoke nodetour_uniform nodetour_worked_example norelay_smoke norelay_uniform \
+  fault_drop_adaptive fault_drop_adaptive_l6 fault_drop_escape fault_head fault_control \
+  fault_recovering fault_flap reset_one fault_target_2d dead_node_runtime
 
 # Longer runs outside CI
 $(eval $(call net_test,uniform_3d_long,3d,21,+test=uniform +load=400 +cycles=20000 +max_cycles=100000))
@@ -53,7 +67,14 @@ $(eval $(call net_test,latency_3d,3d,24,+test=latency))
 $(eval $(call net_test,reset_traffic_3d,3d,25,+test=reset_traffic))
 $(eval $(call net_test,link_skew_3d,3d,26,+test=link_skew))
 
-NET_TESTS_LONG := uniform_3d_long uniform_3d_fault recovery_3d latency_3d reset_traffic_3d link_skew_3d
+$(eval $(call net_test,fault_target_3d,3d,50,+test=fault_target +load=300 +cycles=6000))
+$(eval $(call net_test,dead_node_runtime_3d,3d,51,+test=fault_target +dead_node=1 +load=300 +cycles=6000))
+$(eval $(call net_test,reset_one_3d,3d,52,+test=reset_one))
+$(eval $(call net_test,fault_drop_3d,3d,53,+test=fault_drop +lane=0 +trips=12))
+$(eval $(call net_test,fault_drop_escape_3d,3d,54,+test=fault_drop +lane=1 +max_beat=3 +trips=12))
+
+NET_TESTS_LONG := uniform_3d_long uniform_3d_fault recovery_3d latency_3d reset_traffic_3d link_skew_3d \
+  fault_target_3d dead_node_runtime_3d reset_one_3d fault_drop_3d fault_drop_escape_3d
 
 # Extra simulator arguments of a test
 NET_SIM_ARGS_random_init = $(call net_sim_random_init,$(NET_SEED_random_init))
@@ -100,10 +121,11 @@ $(NET_VL_RESULTS): $(BUILD_DIR)/results/net_vl_%.result: $$(NET_DIR)/vl_$$(NET_B
 # Measurements: throughput against load, zero-load latency and simulation speed. Each run is
 # in the team simulator, and the speed runs of one router and of 4x4x1 also in Verilator.
 NET_PERF := $(NET_DIR)/perf
-NET_PERF_RUNS := throughput throughput_fault latency_2d latency_region latency_3d \
-  speed_single speed_2d speed_3d
+NET_PERF_RUNS := throughput throughput_fault throughput_runtime_fault latency_2d latency_region \
+  latency_3d speed_single speed_2d speed_3d
 NET_PERF_SIM_throughput := sim 3d 31 +test=throughput +load_first=100 +load_step=100 +load_last=1200
 NET_PERF_SIM_throughput_fault := sim 3d 32 +test=throughput +fail_links=1 +load_first=100 +load_step=100 +load_last=1200
+NET_PERF_SIM_throughput_runtime_fault := sim 3d 39 +test=fault_throughput +load=500
 NET_PERF_SIM_latency_2d := sim 2d 33 +test=latency
 NET_PERF_SIM_latency_region := sim 2d 34 +test=latency +region=1
 NET_PERF_SIM_latency_3d := sim 3d 35 +test=latency

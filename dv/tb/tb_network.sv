@@ -129,28 +129,42 @@ module tb_network;
           .NodeB(Peer),
           .PortB(PlusPort + 1)
         ) u_link (
-          .clk_i       (clk),
-          .fail_i      (net_if.fail[PlusEnd] || net_if.fail[PeerEnd]),
-          .ready_a_i   (end_ready[PlusEnd]),
-          .ready_b_i   (end_ready[PeerEnd]),
-          .skew_a_i    (net_if.skew[PlusEnd]),
-          .skew_b_i    (net_if.skew[PeerEnd]),
-          .latency_ab_i(net_if.latency[PlusEnd]),
-          .latency_ba_i(net_if.latency[PeerEnd]),
-          .flit_a_i    (end_flit_out[PlusEnd]),
-          .credit_a_i  (end_credit_out[PlusEnd]),
-          .flit_a_o    (end_flit_in[PlusEnd]),
-          .credit_a_o  (end_credit_in[PlusEnd]),
-          .link_up_a_o (end_link_up[PlusEnd]),
-          .credits_a_o (net_if.credits[PlusEnd]),
-          .flits_a_o   (net_if.flits[PlusEnd]),
-          .flit_b_i    (end_flit_out[PeerEnd]),
-          .credit_b_i  (end_credit_out[PeerEnd]),
-          .flit_b_o    (end_flit_in[PeerEnd]),
-          .credit_b_o  (end_credit_in[PeerEnd]),
-          .link_up_b_o (end_link_up[PeerEnd]),
-          .credits_b_o (net_if.credits[PeerEnd]),
-          .flits_b_o   (net_if.flits[PeerEnd])
+          .clk_i            (clk),
+          .fail_i           (net_if.fail[PlusEnd] || net_if.fail[PeerEnd]),
+          .ready_a_i        (end_ready[PlusEnd]),
+          .ready_b_i        (end_ready[PeerEnd]),
+          .skew_a_i         (net_if.skew[PlusEnd]),
+          .skew_b_i         (net_if.skew[PeerEnd]),
+          .drop_skew_a_i    (net_if.drop_skew[PlusEnd]),
+          .drop_skew_b_i    (net_if.drop_skew[PeerEnd]),
+          .latency_ab_i     (net_if.latency[PlusEnd]),
+          .latency_ba_i     (net_if.latency[PeerEnd]),
+          .trip_lane_a_i    (net_if.trip_lane[PlusEnd]),
+          .trip_beat_a_i    (net_if.trip_beat[PlusEnd]),
+          .trip_id_a_i      (net_if.trip_id[PlusEnd]),
+          .trip_hold_a_i    (net_if.trip_hold[PlusEnd]),
+          .trip_lane_b_i    (net_if.trip_lane[PeerEnd]),
+          .trip_beat_b_i    (net_if.trip_beat[PeerEnd]),
+          .trip_id_b_i      (net_if.trip_id[PeerEnd]),
+          .trip_hold_b_i    (net_if.trip_hold[PeerEnd]),
+          .stray_flit_a_i   (net_if.stray_flit[PlusEnd]),
+          .stray_credit_a_i (net_if.stray_credit[PlusEnd]),
+          .stray_flit_b_i   (net_if.stray_flit[PeerEnd]),
+          .stray_credit_b_i (net_if.stray_credit[PeerEnd]),
+          .flit_a_i         (end_flit_out[PlusEnd]),
+          .credit_a_i       (end_credit_out[PlusEnd]),
+          .flit_a_o         (end_flit_in[PlusEnd]),
+          .credit_a_o       (end_credit_in[PlusEnd]),
+          .link_up_a_o      (end_link_up[PlusEnd]),
+          .credits_a_o      (net_if.credits[PlusEnd]),
+          .flits_a_o        (net_if.flits[PlusEnd]),
+          .flit_b_i         (end_flit_out[PeerEnd]),
+          .credit_b_i       (end_credit_out[PeerEnd]),
+          .flit_b_o         (end_flit_in[PeerEnd]),
+          .credit_b_o       (end_credit_in[PeerEnd]),
+          .link_up_b_o      (end_link_up[PeerEnd]),
+          .credits_b_o      (net_if.credits[PeerEnd]),
+          .flits_b_o        (net_if.flits[PeerEnd])
         );
         assign net_if.built[PlusEnd] = 1'b1;
         assign net_if.built[MinusEnd] = 1'b1;
@@ -187,6 +201,7 @@ module tb_network;
     static string test_name = "smoke";
     kz_tb_pkg::kz_tb_env env;
     kz_tb_pkg::kz_tb_tests tests;
+    kz_tb_pkg::kz_tb_tests_fault fault_tests;
 
     kz_tb_pkg::net_vif = net_if;
     void'($value$plusargs("test=%s", test_name));
@@ -201,7 +216,13 @@ module tb_network;
     join_none
     $display("test %s on a %0dx%0dx%0d network, detour table %0d, control relay %0d", test_name,
              RadixX, RadixY, RadixZ, KzDefaultCfg.DetourTable, KzDefaultCfg.ControlRelay);
-    tests.run(test_name);
+    // The fault tests are built only when run, so the other tests keep their random streams
+    if (kz_tb_pkg::kz_tb_tests_fault::has(test_name)) begin
+      fault_tests = new(env);
+      fault_tests.run_fault(test_name);
+    end else begin
+      tests.run(test_name);
+    end
     finish_test();
   end
 endmodule

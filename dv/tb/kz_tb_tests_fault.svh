@@ -1,0 +1,756 @@
+// Network tests of link faults, node deaths and the reset of one router, selected by +test=NAME
+
+class kz_tb_tests_fault extends kz_tb_tests;
+  // Network quiet for this long after the last flit: whatever a fault left behind is settled
+  localparam int unsigned QuietCycles = 1000;
+
+  int trip_wait_limit = 4000;
+
+  function new(kz_tb_env env);
+    super.new(env);
+    scoreboard.fault_trace = plusarg("fault_trace", 0) != 0;
+  endfunction
+
+  static function bit has(string name);
+    return name inside {"fault_drop", "fault_head", "fault_control", "fault_recovering",
+                        "fault_flap", "reset_one", "fault_target", "fault_throughput"};
+  endfunction
+
+  task run_fault(string name);
+    case (name)
+      "fault_drop": fault_drop();
+      "fault_head": fault_head();
+      "fault_control": fault_control();
+      "fault_recovering": fault_recovering();
+      "fault_flap": fault_flap();
+      "reset_one": reset_one();
+      "fault_target": fault_target();
+      "fault_throughput": fault_throughput();
+      default: kz_tb_pkg::tb_error($sformatf("no fault test named '%s'", name));
+    endcase
+  endtask
+
+  // Setup
+  function void set_link_latency();
+    int latency = plusarg("link_latency", 0);
+    if (latency == 0) return;
+    for (int link_end = 0; link_end < kz_tb_pkg::MaxEnds; link_end++) env.net.latency[link_end] = latency;
+  endfunction
+
+  function void draw_drop_skews();
+    foreach (env.topo.nodes[i])
+      for (int port = 1; port <= kz_pkg::NumNetPorts; port++)
+        env.net.drop_skew[env.link_end(i, port)] = $urandom_range(8, 0);
+  endfunction
+
+  task start_traffic(int load);
+    env.load_milli = load;
+    env.set_gaps(10);
+    env.set_ready(90);
+    env.generating = 1;
+  endtask
+
+  function int peer_end(int index, int port);
+    int peer = env.topo.neighbour(env.topo.nodes[index], port);
+    return env.link_end(env.index(peer), kz_topology::opposite(port));
+  endfunction
+
+  function bit port_built(int index, int port);
+    return env.net.built[env.link_end(index, port)] === 1'b1;
+  endfunction
+
+  // Trips: break a link when one end sends beat `beat` of a packet on `lane`
+  task trip_link(int index, int port, int lane, int beat, int unsigned hold, output bit fired);
+    int link_end = env.link_end(index, port);
+    int unsigned trips_seen = scoreboard.trips;
+    int unsigned waited = 0;
+    env.net.trip_lane[link_end] = lane;
+    env.net.trip_beat[link_end] = beat;
+    env.net.trip_hold[link_end] = hold;
+    env.net.trip_id[link_end]++;
+    while (scoreboard.trips == trips_seen && waited < trip_wait_limit) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    env.net.trip_lane[link_end] = -1;
+    fired = scoreboard.trips != trips_seen;
+    if (fired)
+      $display("fault: link from %03h port %0d broke at cycle %0d on lane %0d beat %0d, packet %0d, down %0d cycles",
+               env.topo.nodes[index], port, scoreboard.last_trip_cycle, lane, beat,
+               scoreboard.trip_ids[$], hold);
+  endtask
+
+  // A random link end that is up, on the given ports
+  function void pick_end(int ports[$], output int index, output int port);
+    do begin
+      index = $urandom_range(env.count - 1);
+      port = ports[$urandom_range(ports.size() - 1)];
+    end while (!port_built(index, port) || env.net.link_up[env.link_end(index, port)] !== 1'b1);
+  endfunction
+
+  function void built_ports(output int ports[$]);
+    ports.delete();
+    for (int port = 1; port <= kz_pkg::NumNetPorts; port++)
+      if (port_built(0, port)) ports.push_back(port);
+  endfunction
+
+  // A link down for good at one end's choice, or back after `cycles`
+  task break_link(int index, int port);
+    env.net.fail[env.link_end(index, port)] = 1'b1;
+  endtask
+
+  task mend_link(int index, int port);
+    env.net.fail[env.link_end(index, port)] = 1'b0;
+  endtask
+
+  // End of a fault test: drain, settle, explain every loss and compare the counters
+  task drain_quiet(int unsigned limit);
+    int unsigned waited = 0;
+    env.generating = 0;
+    while (waited < limit) begin
+      env.wait_cycles(32);
+      waited += 32;
+      if (env.sources_idle() && scoreboard.in_flight() == 0) break;
+    end
+    if (waited >= limit) begin
+      kz_tb_pkg::tb_error($sformatf("drain: packets left after %0d cycles", limit));
+      foreach (env.ingress[i])
+        if (!env.ingress[i].idle() && env.topo.alive(env.topo.nodes[i]))
+          kz_tb_pkg::tb_error($sformatf("drain: node %03h still holds %0d packets to inject",
+                                        env.topo.nodes[i], env.ingress[i].queue.size()));
+      scoreboard.report_stuck(20);
+      return;
+    end
+    while (env.net.cycle - scoreboard.last_activity < QuietCycles && waited < limit) begin
+      env.wait_cycles(32);
+      waited += 32;
+    end
+    if (waited >= limit)
+      kz_tb_pkg::tb_error($sformatf("drain: flits still moving %0d cycles after injection stopped",
+                                    limit));
+    else $display("drain: done in %0d cycles", waited);
+  endtask
+
+  task finish_fault(int unsigned limit = 20000);
+    drain_quiet(limit);
+    env.check_credits();
+    scoreboard.resolve_losses();
+    check_fault_counters();
+    scoreboard.summary();
+  endtask
+
+  // Counters of every live router against the fault model: exact where it knows the count,
+  // within its range where a head inside a router may have been drained or rerouted
+  task check_fault_counters();
+    bit [11:0] addr[NumExpect] = '{
+      kz_pkg::RegCntTruncate,
+      kz_pkg::RegCntDrain,
+      kz_pkg::RegCntDrainFlit,
+      kz_pkg::RegCntPoison,
+      kz_pkg::RegCntDeadDest,
+      kz_pkg::RegCntEject,
+      kz_pkg::RegCntTimeout
+    };
+    string name[NumExpect] = '{"TRUNCATE", "DRAIN", "DRAIN_FLIT", "POISON", "DEAD_DEST", "EJECT",
+                               "TIMEOUT"};
+    int unsigned total[NumExpect] = '{0, 0, 0, 0, 0, 0, 0};
+    foreach (env.apb[i]) begin
+      int node = env.topo.nodes[i];
+      int unsigned bad, link_error;
+      if (!env.topo.alive(node) || scoreboard.in_reset.exists(node)) continue;
+      for (int what = 0; what < NumExpect; what++) begin
+        int unsigned value, low, high;
+        env.read_counter(i, addr[what], value);
+        scoreboard.expected_range(node, kz_tb_expect_e'(what), low, high);
+        total[what] += value;
+        if (value < low || value > high)
+          kz_tb_pkg::tb_error($sformatf("node %03h: CNT_%s %0d, expected %0s", node, name[what],
+                                        value, low == high ? $sformatf("%0d", low) :
+                                        $sformatf("%0d to %0d", low, high)));
+      end
+      env.read_counter(i, kz_pkg::RegCntBadInj, bad);
+      env.read_counter(i, kz_pkg::RegCntLinkErr, link_error);
+      if (bad != 0 || link_error != 0)
+        kz_tb_pkg::tb_error($sformatf("node %03h: counters bad injection %0d link error %0d, expected none",
+                                      node, bad, link_error));
+    end
+    $display("counters: truncate %0d drain %0d drain flits %0d poison %0d dead %0d eject %0d timeout %0d",
+             total[0], total[1], total[2], total[3], total[4], total[5], total[6]);
+  endtask
+
+  // Firmware: new tables for the network as it is now, loaded into bank 1 of every live router
+  // while traffic runs, armed everywhere and then committed everywhere. Without retire, this
+  // happens once per run.
+  task switch_epoch();
+    int new_epoch = env.epoch + 1;
+    kz_fw_tables next_tables = env.firmware.compute();
+    kz_route_model next_model = new(env.topo, next_tables);
+    int unsigned begin_cycle = env.net.cycle;
+    next_model.detour_table = env.detour_table;
+    scoreboard.add_epoch(next_tables, next_model, new_epoch);
+    scoreboard.epoch_changing = 1;
+    env.firmware.apb_errors = 0;
+    fork
+      begin
+        foreach (env.apb[i]) begin
+          fork
+            automatic int index = i;
+            load_next(index, next_tables, new_epoch);
+          join_none
+        end
+        wait fork;
+      end
+    join
+    fork
+      begin
+        foreach (env.apb[i]) begin
+          fork
+            automatic int index = i;
+            begin
+              int node = env.topo.nodes[index];
+              if (env.topo.alive(node))
+                env.firmware.commit(node, env.apb[index], 1, new_epoch, next_tables.in_region(node));
+            end
+          join_none
+        end
+        wait fork;
+      end
+    join
+    if (env.firmware.apb_errors != 0)
+      kz_tb_pkg::tb_error($sformatf("firmware: %0d register errors in the epoch change",
+                                    env.firmware.apb_errors));
+    env.tables = next_tables;
+    env.model = next_model;
+    env.epoch = new_epoch;
+    $display("epoch: %0d committed at every router in %0d cycles, root %03h", new_epoch,
+             env.net.cycle - begin_cycle, next_tables.root);
+  endtask
+
+  task load_next(int index, kz_fw_tables next_tables, int new_epoch);
+    int node = env.topo.nodes[index];
+    if (!env.topo.alive(node)) return;
+    env.firmware.write_bitmap(node, env.apb[index]);
+    scoreboard.bitmap_written(node);
+    env.firmware.load_bank(node, env.apb[index], next_tables, 1, 1'b1);
+    env.firmware.arm(node, env.apb[index], 1, new_epoch, next_tables.in_region(node));
+  endtask
+
+  task check_banks(int bank);
+    foreach (env.apb[i]) begin
+      int node = env.topo.nodes[i];
+      bit [31:0] status;
+      bit [15:0] half;
+      if (!env.topo.alive(node)) continue;
+      env.apb[i].read_checked(kz_pkg::RegBankStatus, status);
+      half = bank == 0 ? status[15:0] : status[31:16];
+      if (half[1:0] != kz_pkg::BankCurrent || half[7:4] != 4'(env.epoch))
+        kz_tb_pkg::tb_error($sformatf("node %03h: BANK_STATUS %08h, expected bank %0d current with epoch %0d",
+                                      node, status, bank, env.epoch));
+    end
+  endtask
+
+  // Links drop in mid-packet on one lane kind, from each port in turn and at random beats, and
+  // come back after a random time
+  task fault_drop();
+    int lane = plusarg("lane", 0);
+    int count = plusarg("trips", 8);
+    int ports[$];
+    int fired_count = 0;
+    set_link_latency();
+    draw_drop_skews();
+    if (lane == int'(kz_pkg::LaneEscape)) begin
+      env.threshold = plusarg("threshold", 2);
+      env.hop_budget = plusarg("hop_budget", 16);
+    end
+    env.min_length = plusarg("min_length", 4);
+    start();
+    start_traffic(plusarg("load", lane == int'(kz_pkg::LaneEscape) ? 500 : 300));
+    env.wait_cycles(300);
+    built_ports(ports);
+    for (int k = 0; k < count; k++) begin
+      int index, port, beat;
+      int one_port[$];
+      bit fired;
+      one_port.push_back(ports[k % ports.size()]);
+      pick_end(one_port, index, port);
+      beat = $urandom_range(plusarg("max_beat", env.max_length - 1), 1);
+      trip_link(index, port, lane, beat, $urandom_range(400, 20), fired);
+      if (fired) fired_count++;
+      env.wait_cycles($urandom_range(600, 200));
+    end
+    env.wait_cycles(300);
+    finish_fault();
+    $display("RESULT fault_drop lane %0d trips %0d of %0d truncated %0d drained %0d", lane,
+             fired_count, count, scoreboard.truncations, scoreboard.drains);
+    if (fired_count < count / 2)
+      kz_tb_pkg::tb_error($sformatf("fault_drop: only %0d of %0d links broke on lane %0d", fired_count,
+                                    count, lane));
+    if (scoreboard.truncations == 0 || scoreboard.drains == 0)
+      kz_tb_pkg::tb_error("fault_drop: no packet was cut on both sides of a link");
+  endtask
+
+  // A head sits in the output register when its link drops: the sender sees link_up fall in
+  // the cycle the head is on its pins, so the whole packet counts as drained there
+  task fault_head();
+    int count = plusarg("trips", 8);
+    int ports[$];
+    int fired_count = 0;
+    int unsigned drains_before;
+    set_link_latency();
+    start();
+    start_traffic(plusarg("load", 300));
+    env.wait_cycles(300);
+    built_ports(ports);
+    for (int k = 0; k < count; k++) begin
+      int index, port;
+      int one_port[$];
+      bit fired;
+      one_port.push_back(ports[k % ports.size()]);
+      pick_end(one_port, index, port);
+      env.net.drop_skew[env.link_end(index, port)] = 0;
+      env.net.drop_skew[peer_end(index, port)] = $urandom_range(8, 0);
+      drains_before = scoreboard.drains;
+      trip_link(index, port, int'(kz_pkg::LaneAdaptive), 0, $urandom_range(200, 20), fired);
+      if (fired) begin
+        int unsigned id = scoreboard.trip_ids[$];
+        fired_count++;
+        env.wait_cycles(2);
+        if (scoreboard.drains == drains_before)
+          kz_tb_pkg::tb_error($sformatf("fault_head: packet %0d was not counted as drained at %03h",
+                                        id, env.topo.nodes[index]));
+      end
+      env.wait_cycles($urandom_range(500, 200));
+    end
+    env.wait_cycles(300);
+    finish_fault();
+    $display("RESULT fault_head trips %0d of %0d drained %0d", fired_count, count, scoreboard.drains);
+    if (fired_count < count / 2)
+      kz_tb_pkg::tb_error($sformatf("fault_head: only %0d of %0d links broke", fired_count, count));
+  endtask
+
+  // Control messages through the mailbox; the link a message takes first breaks under it
+  task fault_control();
+    int count = plusarg("messages", 12);
+    int lost_messages = 0;
+    set_link_latency();
+    start();
+    start_traffic(plusarg("load", 200));
+    env.wait_cycles(200);
+    for (int k = 0; k < count; k++) begin
+      int src_index, dest;
+      kz_tb_packet message;
+      bit broke = (k % 3) == 1;
+      int armed[$];
+      src_index = $urandom_range(env.count - 1);
+      do dest = env.topo.nodes[$urandom_range(env.count - 1)];
+      while (env.topo.torus_distance(env.topo.nodes[src_index], dest) < 2);
+      message = scoreboard.create_control(env.topo.nodes[src_index], dest, env.net.cycle);
+
+      // Every first hop the tables allow is armed, and the one taken breaks
+      if (broke) begin
+        bit [5:0] first = env.model.escape_ports(env.topo.nodes[src_index], dest, 1'b0);
+        for (int port = 1; port <= kz_pkg::NumNetPorts; port++)
+          if (first[port-1]) begin
+            int link_end = env.link_end(src_index, port);
+            env.net.drop_skew[link_end] = $urandom_range(8, 0);
+            env.net.trip_lane[link_end] = int'(kz_pkg::LaneControl);
+            env.net.trip_beat[link_end] = 0;
+            env.net.trip_hold[link_end] = $urandom_range(200, 20);
+            env.net.trip_id[link_end]++;
+            armed.push_back(link_end);
+          end
+      end
+      send_control(src_index, message);
+      wait_mailbox(message, broke ? 600 : 3000);
+      foreach (armed[a]) env.net.trip_lane[armed[a]] = -1;
+      if (broke) begin
+        if (message.state == PacketInFlight) lost_messages++;
+        else if (message.state != PacketQueued)
+          kz_tb_pkg::tb_error($sformatf("%s: delivered, though its first link broke under it",
+                                        message.describe()));
+      end
+      env.wait_cycles(100);
+    end
+    finish_fault();
+    $display("RESULT fault_control messages %0d mailbox %0d lost with a link %0d", count,
+             scoreboard.mailbox_delivered, lost_messages);
+    if (lost_messages == 0) kz_tb_pkg::tb_error("fault_control: no control message was cut");
+  endtask
+
+  task send_control(int index, kz_tb_packet message);
+    bit [79:0] payload = message.head_payload();
+    env.apb[index].write_checked(kz_pkg::RegMboxTxData0, payload[31:0]);
+    env.apb[index].write_checked(kz_pkg::RegMboxTxData1, payload[63:32]);
+    env.apb[index].write_checked(kz_pkg::RegMboxTxData2, 32'(payload[79:64]));
+    env.apb[index].write_checked(kz_pkg::RegMboxTxCmd, 32'(message.dest & 12'hFFF));
+    scoreboard.on_inject(message, index, env.net.cycle);
+  endtask
+
+  // Poll the destination's mailbox, then every mailbox once
+  task wait_mailbox(kz_tb_packet message, int unsigned limit);
+    int unsigned waited = 0;
+    while (message.state == PacketInFlight && waited < limit) begin
+      read_mailbox(env.index(message.dest));
+      env.wait_cycles(16);
+      waited += 20;
+    end
+    if (message.state == PacketInFlight) foreach (env.apb[i]) read_mailbox(i);
+  endtask
+
+  task read_mailbox(int index);
+    bit [31:0] status;
+    bit [127:0] data;
+    env.apb[index].read_checked(kz_pkg::RegMboxStatus, status);
+    if (!status[16]) return;
+    env.apb[index].read_checked(kz_pkg::RegMboxRxData0, data[31:0]);
+    env.apb[index].read_checked(kz_pkg::RegMboxRxData1, data[63:32]);
+    env.apb[index].read_checked(kz_pkg::RegMboxRxData2, data[95:64]);
+    env.apb[index].read_checked(kz_pkg::RegMboxRxData3, data[127:96]);
+    env.apb[index].write_checked(kz_pkg::RegMboxRxPop, 32'h0);
+    scoreboard.on_mailbox(index, data, env.net.cycle);
+  endtask
+
+  // A link breaks while a recovered head on the escape lane waits at its sender for it
+  task fault_recovering();
+    int count = plusarg("trips", 6);
+    int hits = 0;
+    set_link_latency();
+    env.threshold = plusarg("threshold", 2);
+    env.hop_budget = plusarg("hop_budget", 16);
+    start();
+    start_traffic(plusarg("load", 600));
+    env.set_ready(60);
+    env.wait_cycles(300);
+    for (int k = 0; k < count; k++) begin
+      int unsigned waited = 0;
+      scoreboard.watch_escape = 1;
+      while (scoreboard.watch_escape && waited < trip_wait_limit) begin
+        env.wait_cycles(1);
+        waited++;
+      end
+      if (scoreboard.watch_escape) begin
+        scoreboard.watch_escape = 0;
+        continue;
+      end
+      begin
+        int index = env.index(scoreboard.watch_node);
+        int port = scoreboard.watch_port;
+        env.net.drop_skew[env.link_end(index, port)] = 0;
+        env.net.drop_skew[peer_end(index, port)] = $urandom_range(8, 0);
+        break_link(index, port);
+        hits++;
+        $display("fault: link from %03h port %0d broke at cycle %0d under escape packet %0d",
+                 scoreboard.watch_node, port, env.net.cycle, scoreboard.watch_id);
+        env.wait_cycles($urandom_range(600, 200));
+        mend_link(index, port);
+      end
+      env.wait_cycles(300);
+    end
+    finish_fault();
+    $display("RESULT fault_recovering links %0d escape heads waiting on a broken link %0d", hits,
+             scoreboard.escape_exposures);
+    if (scoreboard.escape_exposures == 0)
+      kz_tb_pkg::tb_error("fault_recovering: no escape head was waiting for a link that broke");
+  endtask
+
+  // R3: a link flaps while its sender drains a packet, and again while the far end advertises
+  // its credits
+  task fault_flap();
+    int count = plusarg("trips", 20);
+    int ports[$];
+    set_link_latency();
+    env.min_length = 9;
+    env.threshold = plusarg("threshold", 16);
+    start();
+    start_traffic(plusarg("load", 500));
+    env.set_ready(70);
+    env.wait_cycles(300);
+    built_ports(ports);
+    for (int k = 0; k < count && scoreboard.drains_over_return < 3; k++) begin
+      int index, port;
+      bit fired;
+      pick_end(ports, index, port);
+      env.net.drop_skew[env.link_end(index, port)] = 0;
+      env.net.drop_skew[peer_end(index, port)] = 0;
+      env.net.skew[env.link_end(index, port)] = 0;
+      env.net.skew[peer_end(index, port)] = 0;
+      trip_link(index, port, int'(kz_pkg::LaneAdaptive), 1, 0, fired);
+      env.wait_cycles(200);
+    end
+
+    // Breaks in the credit advertisement after a rise
+    repeat (plusarg("advertise_breaks", 4)) begin
+      int index, port;
+      int link_end;
+      int unsigned waited = 0;
+      pick_end(ports, index, port);
+      link_end = env.link_end(index, port);
+      break_link(index, port);
+      env.wait_cycles(12);
+      mend_link(index, port);
+      while (env.net.link_up[link_end] !== 1'b1 && waited < 100) begin
+        env.wait_cycles(1);
+        waited++;
+      end
+      env.wait_cycles(kz_pkg::KzDefaultCfg.LinkHoldCycles + kz_pkg::KzDefaultCfg.LinkSettleCycles +
+                      $urandom_range(15, 0));
+      break_link(index, port);
+      env.wait_cycles(12);
+      mend_link(index, port);
+      env.wait_cycles(300);
+    end
+    finish_fault();
+    $display("RESULT fault_flap trips %0d drains %0d drains over a return %0d", scoreboard.trips,
+             scoreboard.drains, scoreboard.drains_over_return);
+    if (scoreboard.drains_over_return == 0)
+      kz_tb_pkg::tb_error("fault_flap: no drain lasted until its link came back");
+  endtask
+
+  // One router reset alone under traffic. In the first cycle after the reset it sees an APB
+  // setup phase, an AXI4-Stream beat and a flit and a credit on a link that is down. Firmware
+  // configures it again with the current epoch's tables and it rejoins.
+  task reset_one();
+    int index;
+    int node;
+    int dest;
+    int stray_port = -1;
+    kz_pkg::kz_apb_req_t req = '0;
+    kz_pkg::kz_flit_t stray = '0;
+    bit [31:0] data;
+    int unsigned lost_before;
+    kz_tb_packet next;
+    set_link_latency();
+    draw_drop_skews();
+    start();
+    start_traffic(plusarg("load", 300));
+    env.wait_cycles(plusarg("reset_at", 1000));
+
+    do index = $urandom_range(env.count - 1);
+    while (env.topo.nodes[index] == env.root);
+    node = env.topo.nodes[index];
+    do dest = env.topo.nodes[$urandom_range(env.count - 1)]; while (dest == node);
+
+    // Reset while packets cross its links in both directions, when the traffic allows it. The
+    // neighbours see the drop within two cycles, so what they were sending is drained.
+    for (int port = 1; port <= kz_pkg::NumNetPorts; port++)
+      if (port_built(index, port)) env.net.drop_skew[peer_end(index, port)] = $urandom_range(2, 0);
+    for (int waited = 0; waited < 3000 && open_around(index) < 2; waited++) env.wait_cycles(1);
+    $display("reset: %0d packets in mid-transfer on the links of %03h", open_around(index), node);
+    for (int port = 1; port <= kz_pkg::NumNetPorts && stray_port < 0; port++)
+      if (port_built(index, port)) stray_port = port;
+
+    // Reset with an access held in its access phase, which must not complete
+    req.psel = 1'b1;
+    req.penable = 1'b1;
+    req.paddr = kz_pkg::RegId;
+    lost_before = scoreboard.lost;
+    kz_tb_pkg::node_vif[index].rst_n <= 1'b0;
+    kz_tb_pkg::node_vif[index].apb_req <= req;
+    scoreboard.reset_node(node);
+    env.wait_cycles(1);
+    $display("reset: node %03h at cycle %0d, %0d packets lost inside it", node, env.net.cycle,
+             scoreboard.lost - lost_before);
+    env.wait_cycles(20);
+    kz_tb_pkg::node_vif[index].apb_req <= '0;
+    env.ingress[index].gap_percent = 0;
+    if (env.ingress[index].queue.size() == 0) void'(env.send(index, dest, 3));
+    env.wait_cycles(2);
+
+    // First cycle after the reset, which ends between two clock edges
+    @(negedge env.net.clk_i);
+    req = '0;
+    req.psel = 1'b1;
+    req.paddr = kz_pkg::RegId;
+    stray.valid = 1'b1;
+    stray.head = 1'b1;
+    stray.lane = kz_pkg::LaneAdaptive;
+    next = env.ingress[index].current != null ? env.ingress[index].current : env.ingress[index].queue[0];
+    stray.data = next.head_beat();
+    kz_tb_pkg::node_vif[index].rst_n = 1'b1;
+    kz_tb_pkg::node_vif[index].apb_req = req;
+    begin
+      kz_pkg::kz_axis_in_req_t beat = '0;
+      beat.tvalid = 1'b1;
+      beat.tdata = next.beat_data(0);
+      beat.tlast = next.length == 1;
+      beat.tuser.first = 1'b1;
+      kz_tb_pkg::node_vif[index].ingress_req = beat;
+    end
+    env.net.stray_flit[env.link_end(index, stray_port)] = stray;
+    env.net.stray_credit[env.link_end(index, stray_port)] = kz_pkg::kz_credit_t'(3'b111);
+    scoreboard.release_node(node);
+    @(posedge env.net.clk_i);
+    if (kz_tb_pkg::node_vif[index].ingress_rsp.tready !== 1'b0)
+      kz_tb_pkg::tb_error($sformatf("node %03h: TREADY %b in the first cycle after reset", node,
+                                    kz_tb_pkg::node_vif[index].ingress_rsp.tready));
+    @(negedge env.net.clk_i);
+    env.net.stray_flit[env.link_end(index, stray_port)] = '0;
+    env.net.stray_credit[env.link_end(index, stray_port)] = '0;
+    req.penable = 1'b1;
+    kz_tb_pkg::node_vif[index].apb_req = req;
+    @(posedge env.net.clk_i);
+    begin
+      kz_pkg::kz_apb_rsp_t rsp = kz_tb_pkg::node_vif[index].apb_rsp;
+      if (rsp.pready !== 1'b1 || rsp.pslverr !== 1'b0 || rsp.prdata !== kz_pkg::KzIdValue)
+        kz_tb_pkg::tb_error($sformatf("node %03h: first access after reset gave PREADY %0b PSLVERR %0b PRDATA %08h",
+                                      node, rsp.pready, rsp.pslverr, rsp.prdata));
+    end
+    kz_tb_pkg::node_vif[index].apb_req <= '0;
+    env.wait_cycles(1);
+
+    // Nothing is taken before firmware enables the router again
+    fork
+      begin
+        fork
+          watch_disabled(index);
+        join_none
+        rejoin(index);
+        disable fork;
+      end
+    join
+    env.firmware.enable(node, env.apb[index]);
+    env.ingress[index].gap_percent = 10;
+    env.wait_links();
+    env.apb[index].read_checked(kz_pkg::RegCntLinkErr, data);
+    if (data != 0)
+      kz_tb_pkg::tb_error($sformatf("node %03h: %0d link errors from the flit shown while its links were down",
+                                    node, data));
+    env.wait_cycles(plusarg("after", 1500));
+    finish_fault();
+    $display("RESULT reset_one node %03h lost inside %0d truncated %0d drained %0d", node,
+             scoreboard.reset_losses, scoreboard.truncations, scoreboard.drains);
+  endtask
+
+  // Packets cut by a reset of this router: its own whose head has reached a neighbour, and the
+  // neighbours' whose head has left for it
+  function int open_around(int index);
+    int count = 0;
+    for (int port = 1; port <= kz_pkg::NumNetPorts; port++) begin
+      if (!port_built(index, port)) continue;
+      for (int lane = 0; lane < kz_pkg::NumLanes; lane++) begin
+        if (scoreboard.recv_id[env.link_end(index, port)][lane] != 0) count++;
+        if (scoreboard.open_id[peer_end(index, port)][lane] != 0) count++;
+      end
+    end
+    return count;
+  endfunction
+
+  task watch_disabled(int index);
+    forever begin
+      @(posedge env.net.clk_i);
+      if (kz_tb_pkg::node_vif[index].ingress_rsp.tready !== 1'b0 ||
+          kz_tb_pkg::node_vif[index].egress_req.tvalid !== 1'b0)
+        kz_tb_pkg::tb_error($sformatf("node %03h: TREADY %b TVALID %b before it was enabled again",
+                                      env.topo.nodes[index],
+                                      kz_tb_pkg::node_vif[index].ingress_rsp.tready,
+                                      kz_tb_pkg::node_vif[index].egress_req.tvalid));
+    end
+  endtask
+
+  // Whole table, bitmap and registers of the current epoch, before the enable
+  task rejoin(int index);
+    int node = env.topo.nodes[index];
+    env.firmware.apb_errors = 0;
+    env.firmware.configure(node, env.apb[index], env.threshold, env.hop_budget);
+    env.firmware.load_bank(node, env.apb[index], env.tables, 0, 1'b1);
+    env.firmware.arm_commit(node, env.apb[index], 0, env.epoch, env.tables.in_region(node));
+    env.firmware.write_bitmap(node, env.apb[index]);
+    if (env.firmware.apb_errors != 0)
+      kz_tb_pkg::tb_error($sformatf("firmware: %0d register errors configuring %03h again",
+                                    env.firmware.apb_errors, node));
+  endtask
+
+  // The specification's target run: uniform random traffic, one link failing (or one node
+  // dying) at a cycle drawn from the seed, and firmware switching to new tables under traffic
+  task fault_target();
+    int cycles = plusarg("cycles", 6000);
+    bit death = plusarg("dead_node", 0) != 0;
+    int fail_cycle;
+    int index, port;
+    set_link_latency();
+    draw_drop_skews();
+    start();
+    start_traffic(plusarg("load", 300));
+    fail_cycle = $urandom_range(cycles / 2, 300);
+    env.wait_cycles(fail_cycle);
+
+    if (death) begin
+      int node;
+      do index = $urandom_range(env.count - 1);
+      while (env.topo.nodes[index] == env.root);
+      node = env.topo.nodes[index];
+      kz_tb_pkg::node_vif[index].rst_n <= 1'b0;
+      scoreboard.node_died(node);
+      env.topo.fail_node(node);
+      env.wait_cycles(1);
+
+      // Packets it had not started are never sent
+      if (env.ingress[index].current != null) env.ingress[index].queue.push_front(env.ingress[index].current);
+      env.ingress[index].current = null;
+      foreach (env.ingress[index].queue[k])
+        if (env.ingress[index].queue[k].state == PacketQueued) begin
+          env.ingress[index].queue[k].state = PacketLost;
+          scoreboard.packets.delete(env.ingress[index].queue[k].id);
+        end
+      env.ingress[index].queue.delete();
+      $display("fault: node %03h dead at cycle %0d", node, env.net.cycle);
+    end else begin
+      int ports[$];
+      built_ports(ports);
+      pick_end(ports, index, port);
+      break_link(index, port);
+      env.topo.fail_link(env.topo.nodes[index], port);
+      $display("fault: link from %03h port %0d failed at cycle %0d", env.topo.nodes[index], port,
+               env.net.cycle);
+    end
+    env.wait_cycles(plusarg("firmware_delay", 100));
+    switch_epoch();
+    if (env.net.cycle < cycles) env.wait_cycles(cycles - env.net.cycle);
+    finish_fault(20000);
+    check_banks(1);
+    $display("RESULT fault_target %0s at cycle %0d delivered %0d ejected %0d truncated %0d drained %0d dead %0d",
+             death ? "node death" : "link failure", fail_cycle, scoreboard.delivered,
+             scoreboard.ejected, scoreboard.truncations, scoreboard.drains,
+             scoreboard.dead_drops + scoreboard.dead_losses);
+  endtask
+
+  // Accepted throughput with one link failing at run time and the tables switched around it
+  task fault_throughput();
+    int warmup = plusarg("warmup", 1000);
+    int window = plusarg("window", 2000);
+    int ports[$];
+    int index, port;
+    real offered, accepted, mean_latency;
+    env.fault_distance = 1;
+    start();
+    env.set_gaps(0);
+    env.set_ready(100);
+    env.load_milli = plusarg("load", 500);
+    env.generating = 1;
+    env.wait_cycles(warmup);
+    built_ports(ports);
+    pick_end(ports, index, port);
+    break_link(index, port);
+    env.topo.fail_link(env.topo.nodes[index], port);
+    $display("fault: link from %03h port %0d failed at cycle %0d", env.topo.nodes[index], port,
+             env.net.cycle);
+    switch_epoch();
+    scoreboard.window_flits = 0;
+    scoreboard.window_packets = 0;
+    scoreboard.window_latency_sum = 0;
+    scoreboard.window_latency_max = 0;
+    scoreboard.measuring = 1;
+    env.wait_cycles(window);
+    scoreboard.measuring = 0;
+    offered = env.load_milli / 1000.0;
+    accepted = real'(scoreboard.window_flits) / (env.count * window);
+    mean_latency = scoreboard.window_packets == 0 ? 0.0 :
+        real'(scoreboard.window_latency_sum) / scoreboard.window_packets;
+    $display("RESULT fault_throughput offered %0.3f accepted %0.3f target 0.400 mean_latency %0.1f max_latency %0d",
+             offered, accepted, mean_latency, scoreboard.window_latency_max);
+    if (accepted < 0.4)
+      kz_tb_pkg::tb_error($sformatf("fault_throughput: accepted %0.3f flits/node/cycle, below 0.4",
+                                    accepted));
+    finish_fault(40000);
+  endtask
+endclass
