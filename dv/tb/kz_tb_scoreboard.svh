@@ -22,8 +22,9 @@ typedef struct {
   bit vanished;
   // A poisoned tail may come at any beat up to this one
   int cut_beat;
-  // Router whose output went down while the head waited inside it
+  // Router whose output went down while the head waited inside it, and which drop that was
   int exposed_at;
+  int exposed_drop;
   bit to_dead;
   bit control;
   // The head is inside at_node, not on the link toward it
@@ -33,6 +34,8 @@ typedef struct {
 } kz_tb_fate;
 
 class kz_tb_scoreboard;
+  localparam int MaxHiddenHeads = 3;
+
   kz_topology     topo;
   kz_fw_tables    tables;
   kz_route_model  model;
@@ -74,6 +77,7 @@ class kz_tb_scoreboard;
 
   // Router state seen by the fault model
   bit [5:0]    down_ever[int];
+  int unsigned drops_at_end[int];
   bit          in_reset[int];
   bit          bitmap_stale[int];
   int unsigned expect_lo[int];
@@ -180,6 +184,7 @@ class kz_tb_scoreboard;
       fate.vanished = 0;
       fate.cut_beat = kz_pkg::MaxPacketFlits;
       fate.exposed_at = -1;
+      fate.exposed_drop = -1;
       fate.to_dead = 0;
       fate.control = 0;
       fate.arrived = 0;
@@ -510,6 +515,7 @@ class kz_tb_scoreboard;
     int node = node_of[index];
 
     down_ever[node] = (down_ever.exists(node) ? down_ever[node] : 6'b0) | 6'(1 << (port - 1));
+    drops_at_end[link_end] = drops_at_end.exists(link_end) ? drops_at_end[link_end] + 1 : 1;
     drained_ids[link_end].delete();
     for (int lane = 0; lane < kz_pkg::NumLanes; lane++) begin
       int unsigned id = open_id[link_end][lane];
@@ -532,6 +538,7 @@ class kz_tb_scoreboard;
       set = rule_set(node, packet, -1, 1'b1);
       if (set[port*3+:3] == '0) continue;
       fates[id].exposed_at = node;
+      fates[id].exposed_drop = link_end * 65536 + int'(drops_at_end[link_end] % 65536);
       if (fault_trace)
         $display("fault trace: cycle %0d packet %0d waits at %03h for port %0d, which went down",
                  kz_tb_pkg::net_vif.cycle, id, node, port);
@@ -737,7 +744,9 @@ class kz_tb_scoreboard;
   // packet carries, or for a recovering head in any usable epoch
   function bit [20:0] eject_set(int node, kz_tb_packet packet);
     int packet_epoch = fates.exists(packet.id) ? fates[packet.id].epoch : -1;
-    int live = int'(topo.live_mask(node) & ~(down_ever.exists(node) ? down_ever[node] : 6'b0));
+    bit [5:0] down = down_ever.exists(node) ? down_ever[node] : 6'b0;
+    bit [5:0] up = topo.live_mask(node) & ~down;
+    int live = int'(up);
     bit [20:0] set = '0;
     if (packet.in_lane != int'(kz_pkg::LaneAdaptive) && epoch_models.exists(packet_epoch))
       return epoch_models[packet_epoch].legal_set(node, packet.dest, packet.in_lane, packet.phase,
@@ -943,6 +952,7 @@ class kz_tb_scoreboard;
   function void resolve_losses(int limit = 20);
     int unsigned ids[$];
     int shown = 0;
+    int unsigned hidden_per_drop[int];
     foreach (packets[id]) if (packets[id].state == PacketInFlight) ids.push_back(id);
     foreach (ids[i]) begin
       int unsigned id = ids[i];
@@ -977,6 +987,8 @@ class kz_tb_scoreboard;
         end
       end else if (drained_here) begin
         hidden_drains++;
+        hidden_per_drop[fate.exposed_drop] = hidden_per_drop.exists(fate.exposed_drop) ?
+            hidden_per_drop[fate.exposed_drop] + 1 : 1;
         expect_count(at, ExpectDrain, 1, 1);
         expect_count(at, ExpectDrainFlit, packet.length, packet.length);
       end else begin
@@ -990,6 +1002,14 @@ class kz_tb_scoreboard;
       lose(id);
     end
     if (shown > limit) error($sformatf("%0d more packets not delivered", shown - limit));
+
+    // Only heads already granted the switch toward the port when it went down are drained, and
+    // the stages between the grant and the pins hold a few flits. The others must be routed again.
+    foreach (hidden_per_drop[key])
+      if (hidden_per_drop[key] > MaxHiddenHeads)
+        error($sformatf("%0d heads waiting at %03h for port %0d were lost when it went down, at most %0d can have been granted it",
+                        hidden_per_drop[key], node_of[(key / 65536) / kz_pkg::NumNetPorts],
+                        (key / 65536) % kz_pkg::NumNetPorts + 1, MaxHiddenHeads));
   endfunction
 
   function void report_stuck(int limit);

@@ -463,7 +463,7 @@ class kz_tb_tests_fault extends kz_tb_tests;
     env.threshold = plusarg("threshold", 16);
     start();
     start_traffic(plusarg("load", 500));
-    env.set_ready(70);
+    env.set_ready(plusarg("ready", 50));
     env.wait_cycles(300);
     built_ports(ports);
     for (int k = 0; k < count && scoreboard.drains_over_return < 3; k++) begin
