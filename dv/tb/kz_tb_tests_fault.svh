@@ -609,6 +609,7 @@ class kz_tb_tests_fault extends kz_tb_tests;
       end
     join
     env.firmware.enable(node, env.apb[index]);
+    env.firmware.arm_commit(node, env.apb[index], 0, env.epoch, env.tables.in_region(node));
     env.ingress[index].gap_percent = 10;
     env.wait_links();
     env.apb[index].read_checked(kz_pkg::RegCntLinkErr, data);
@@ -647,13 +648,13 @@ class kz_tb_tests_fault extends kz_tb_tests;
     end
   endtask
 
-  // Whole table, bitmap and registers of the current epoch, before the enable
+  // Whole table, bitmap and registers of the current epoch before the enable. The bank is armed
+  // and committed after it, because both are refused while the router is disabled.
   task rejoin(int index);
     int node = env.topo.nodes[index];
     env.firmware.apb_errors = 0;
     env.firmware.configure(node, env.apb[index], env.threshold, env.hop_budget);
     env.firmware.load_bank(node, env.apb[index], env.tables, 0, 1'b1);
-    env.firmware.arm_commit(node, env.apb[index], 0, env.epoch, env.tables.in_region(node));
     env.firmware.write_bitmap(node, env.apb[index]);
     if (env.firmware.apb_errors != 0)
       kz_tb_pkg::tb_error($sformatf("firmware: %0d register errors configuring %03h again",
