@@ -51,6 +51,8 @@ module kz_tb_channel
   int unsigned fired_id = 0;
   int          pin_beat [NumLanes] = '{0, 0, 0};
 
+  logic       sending;
+  logic       sending_q = 1'b0;
   kz_flit_t   line_flit;
   kz_credit_t line_credit;
   logic       flit_enters;
@@ -64,6 +66,7 @@ module kz_tb_channel
   assign trip_o = trip_id_i != fired_id && trip_lane_i >= 0 && carried && send_up_q &&
       flit_i.valid === 1'b1 && int'(flit_i.lane) == trip_lane_i && beat_now == trip_beat_i;
 
+  assign sending = send_up_i || send_up_q;
   assign flit_enters = carry_i && send_up_i && flit_i.valid === 1'b1;
   assign credit_enters = carry_i && recv_up_i && credit_i.credit != '0;
 
@@ -98,22 +101,24 @@ module kz_tb_channel
   end
 
   // Hop monitor and framing state. A break or a change of link_up in a cycle comes before the
-  // flit shown in that cycle.
+  // flit shown in that cycle. The sender stops from the cycle after its link_up falls, so the
+  // flit it shows in that first cycle is sent and lost, and the later ones are drained.
   always @(posedge clk_i) begin
     if (line_flit.valid === 1'b1) kz_tb_pkg::fault_link_arrive(SendNode, SendPort, line_flit);
     if (carried && !carry_i) kz_tb_pkg::link_dropped(SendNode, SendPort);
-    if (send_up_q && !send_up_i) kz_tb_pkg::fault_end_down(SendNode, SendPort);
-    if (!send_up_q && send_up_i) kz_tb_pkg::fault_end_up(SendNode, SendPort);
+    if (sending_q && !sending) kz_tb_pkg::fault_end_down(SendNode, SendPort);
+    if (!sending_q && sending) kz_tb_pkg::fault_end_up(SendNode, SendPort);
     if (trip_o) begin
       fired_id <= trip_id_i;
       kz_tb_pkg::fault_link_tripped(SendNode, SendPort, flit_i);
     end
-    if (flit_i.valid === 1'b1 && (send_up_i || send_down_cycles <= FallGrace))
-      kz_tb_pkg::fault_link_pin(SendNode, SendPort, flit_i, send_up_i, flit_enters);
+    if (flit_i.valid === 1'b1 && (sending || send_down_cycles <= FallGrace))
+      kz_tb_pkg::fault_link_pin(SendNode, SendPort, flit_i, sending, flit_enters);
     if (flit_i.valid === 1'b1 && send_up_i)
       pin_beat[int'(flit_i.lane) % NumLanes] <= flit_i.tail ? 0 : beat_now + 1;
     carried <= carry_i;
     send_up_q <= send_up_i;
+    sending_q <= sending;
   end
 
   // Pin rules and the credit account of the sender

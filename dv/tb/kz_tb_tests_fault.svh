@@ -290,7 +290,8 @@ class kz_tb_tests_fault extends kz_tb_tests;
   endtask
 
   // A head sits in the output register when its link drops: the sender sees link_up fall in
-  // the cycle the head is on its pins, so the whole packet counts as drained there
+  // the cycle the head is on its pins. The head is a flit in flight and is lost, and the rest of
+  // the packet counts as drained there.
   task fault_head();
     int count = plusarg("trips", 8);
     int ports[$];
@@ -315,8 +316,9 @@ class kz_tb_tests_fault extends kz_tb_tests;
         int unsigned id = scoreboard.trip_ids[$];
         fired_count++;
         env.wait_cycles(2);
-        if (scoreboard.drains == drains_before)
-          kz_tb_pkg::tb_error($sformatf("fault_head: packet %0d was not counted as drained at %03h",
+        if (scoreboard.packets.exists(id) && scoreboard.packets[id].length > 1 &&
+            scoreboard.drains == drains_before)
+          kz_tb_pkg::tb_error($sformatf("fault_head: the rest of packet %0d is not drained at %03h",
                                         id, env.topo.nodes[index]));
       end
       env.wait_cycles($urandom_range(500, 200));
