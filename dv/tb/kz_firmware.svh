@@ -108,10 +108,157 @@ class kz_fw_tables;
   endfunction
 endclass
 
-// Register access, one per router, supplied by the testbench
+// Register access, one per router, supplied by the testbench. The time base and the
+// interrupt wait default to a bare register model with no clock and no interrupt.
 virtual class kz_apb_port;
   pure virtual task write(bit [11:0] addr, bit [31:0] data, output bit slverr);
   pure virtual task read(bit [11:0] addr, output bit [31:0] data, output bit slverr);
+
+  virtual function int unsigned now();
+    return int'($time);
+  endfunction
+
+  virtual task wait_cycles(int unsigned cycles);
+    #(cycles);
+  endtask
+
+  // Returns once irq_o is high or after the limit, with seen telling which
+  virtual task wait_irq(int unsigned limit, output bit seen);
+    #(limit);
+    seen = 0;
+  endtask
+
+  virtual function bit in_reset();
+    return 0;
+  endfunction
+endclass
+
+// Firmware view of one router
+class kz_fw_router;
+  int node;
+  kz_apb_port apb;
+
+  // Banks as firmware last set them, and a shadow of each bank's contents (null: unknown)
+  int current_bank = -1;
+  bit live[2];
+  bit [3:0] bank_epoch[2];
+  kz_fw_tables shadow[2];
+
+  // A router known to have been reset stays out of every change until it rejoins
+  bit excluded;
+  bit enabled;
+  int resets_learned;
+  int rejoins;
+
+  // Change window of this router: first arm write to the end of the retire
+  int unsigned arm_cycle;
+  int unsigned commit_cycle;
+  int unsigned retire_cycle;
+  bit changing;
+
+  int whole_loads;
+  int last_load_entries;
+
+  // Mailbox statistics, and a pause of its service for directed tests
+  bit mailbox_paused;
+  int unsigned mailbox_reads;
+  int unsigned sent;
+
+  function new(int node, kz_apb_port apb);
+    this.node = node;
+    this.apb = apb;
+  endfunction
+
+  function void distrust();
+    shadow[0] = null;
+    shadow[1] = null;
+    live[0] = 0;
+    live[1] = 0;
+    current_bank = -1;
+  endfunction
+endclass
+
+// Control message as read from a mailbox
+class kz_fw_message;
+  int node;
+  bit [127:0] flit;
+  int unsigned cycle;
+
+  // Test messages of the firmware: kind, serial number and first sender in the payload
+  localparam bit [3:0] KindTest = 4'h8;
+
+  function new(int node, bit [127:0] flit, int unsigned cycle);
+    this.node = node;
+    this.flit = flit;
+    this.cycle = cycle;
+  endfunction
+
+  function kz_pkg::kz_header_t header();
+    return kz_pkg::header_of(flit);
+  endfunction
+
+  function bit [3:0] kind();
+    return flit[51:48];
+  endfunction
+
+  // Fault report fields
+  function int report_port();
+    return int'(flit[54:52]);
+  endfunction
+
+  function int report_node();
+    return int'(flit[66:55]);
+  endfunction
+
+  // Test message fields
+  function int unsigned serial();
+    return flit[83:52];
+  endfunction
+
+  function int origin();
+    return int'(flit[95:84]);
+  endfunction
+
+  static function bit [79:0] test_payload(int unsigned serial, int origin);
+    bit [79:0] payload = '0;
+    payload[3:0] = KindTest;
+    payload[35:4] = serial;
+    payload[47:36] = 12'(origin);
+    return payload;
+  endfunction
+
+  function string describe();
+    kz_pkg::kz_header_t h = header();
+    return $sformatf("message at %03h: dest %03h src %03h epoch %0d neighbour %0b cause %0d kind %0h payload %020h",
+                     node, h.dest, h.src, h.epoch, h.neighbour, h.eject_cause, kind(), flit[127:48]);
+  endfunction
+endclass
+
+// Points where a directed test steps into an epoch change
+class kz_fw_hooks;
+  virtual task before_arm(int node);
+  endtask
+
+  virtual task before_commit(int node);
+  endtask
+
+  virtual task before_drain_read(int pass, int node);
+  endtask
+
+  virtual task after_pass(int pass, bit passed);
+  endtask
+
+  virtual task before_rejoin(int node);
+  endtask
+
+  virtual function void on_tables(kz_fw_tables tables, int epoch);
+  endfunction
+
+  virtual function void on_message(kz_fw_message message);
+  endfunction
+
+  virtual function void on_read(kz_fw_message message);
+  endfunction
 endclass
 
 class kz_firmware;
@@ -125,6 +272,53 @@ class kz_firmware;
   // Statistics of the last load and of every access
   int entries_written;
   int apb_errors;
+
+  // Errors printed, and protocol errors after which the agents stop
+  int error_limit = 20;
+
+  // Epoch changes: the current epoch and its tables, and every router's banks
+  int epoch = -1;
+  kz_fw_tables current;
+  kz_fw_router routers[int];
+  kz_fw_hooks hooks;
+  bit busy;
+  int changes_done;
+  int drain_checks_failed;
+  int drain_passes;
+  int change_entries;
+  int unsigned change_start_cycle;
+  int unsigned change_end_cycle;
+  int drain_order[$];
+  int unsigned drain_retry_gap = 64;
+  int unsigned drain_attempt_limit = 400;
+  int protocol_errors;
+
+  // Links as learned from fault reports; compute() uses them once learning starts
+  kz_topology view;
+  int firmware_node = 0;
+  bit pending_faults;
+  int unsigned last_report_cycle;
+  int unsigned report_settle = 64;
+  int reports_seen;
+  int rejoin_pending[$];
+  bit probe_disabled_arm;
+  int disabled_arms_refused;
+  bit stop;
+
+  // Register settings written by configure() when set
+  bit reports_enabled;
+  int throttle_gap = -1;
+  bit use_irq;
+  bit [2:0] irq_enable = 3'b111;
+
+  // Mailbox traffic
+  kz_fw_message inbox[$];
+  int unsigned forwarded;
+  int unsigned undeliverable;
+  int unsigned irq_seen[int];
+  int unsigned irq_serviced[int];
+  bit [31:0] events[int][$];
+  int unsigned poll_period = 32;
 
   function new(kz_topology topo, int root = 0, int fault_distance = 1);
     this.topo = topo;
@@ -158,7 +352,7 @@ class kz_firmware;
 
   function kz_fw_tables compute();
     kz_fw_tables tables = new();
-    kz_topology net = topo.copy();
+    kz_topology net = view != null ? view.copy() : topo.copy();
 
     tables.topo = net;
     pick_root(net);
@@ -386,7 +580,8 @@ class kz_firmware;
     apb.write(addr, data, slverr);
     if (slverr) begin
       apb_errors++;
-      $error("firmware: PSLVERR on write of %08h to %03h at node %03h", data, addr, node);
+      if (apb_errors <= error_limit)
+        $error("firmware: PSLVERR on write of %08h to %03h at node %03h", data, addr, node);
     end
   endtask
 
@@ -395,7 +590,7 @@ class kz_firmware;
     apb.read(addr, data, slverr);
     if (slverr) begin
       apb_errors++;
-      $error("firmware: PSLVERR on read of %03h at node %03h", addr, node);
+      if (apb_errors <= error_limit) $error("firmware: PSLVERR on read of %03h at node %03h", addr, node);
     end
   endtask
 
@@ -405,6 +600,11 @@ class kz_firmware;
               32'((topo.kz << 16) | (topo.ky << 8) | topo.kx));
     write_reg(node, apb, kz_pkg::RegThreshold, 32'(threshold & 12'hFFF));
     write_reg(node, apb, kz_pkg::RegHopBudget, 32'(hop_budget & 8'hFF));
+    if (reports_enabled)
+      write_reg(node, apb, kz_pkg::RegFaultReport, 32'((1 << 16) | (firmware_node & 12'hFFF)));
+    if (throttle_gap >= 0) write_reg(node, apb, kz_pkg::RegThrottleGap, 32'(throttle_gap & 6'h3F));
+    if (use_irq) write_reg(node, apb, kz_pkg::RegIrqEnable, 32'(irq_enable));
+    void'(router(node, apb));
   endtask
 
   function bit [17:0] stored_entry(kz_fw_tables tables, int node, int dest);
@@ -415,11 +615,13 @@ class kz_firmware;
 
   // Whole: every existing destination. Otherwise only the entries that differ
   // from the shadow, which must be this bank's last contents; without one the
-  // bank's contents are unknown and the load is whole.
+  // bank's contents are unknown and the load is whole. Loads of several routers
+  // run in parallel, so each counts its own writes.
   task load_bank(int node, kz_apb_port apb, kz_fw_tables t, int bank, bit whole,
                  kz_fw_tables shadow = null);
     int expected_index = -1;
-    entries_written = 0;
+    int written = 0;
+    kz_fw_router r = router(node, apb);
     foreach (topo.nodes[i]) begin
       int dest = topo.nodes[i];
       bit [17:0] value = stored_entry(t, node, dest);
@@ -428,8 +630,27 @@ class kz_firmware;
         write_reg(node, apb, kz_pkg::RegTableAddr, 32'(((bank & 1) << 16) | dest));
       write_reg(node, apb, kz_pkg::RegTableData, 32'(value));
       expected_index = (dest + 1) % 4096;
-      entries_written++;
+      written++;
     end
+    if (whole || shadow == null) r.whole_loads++;
+    r.shadow[bank & 1] = t;
+    r.last_load_entries = written;
+    entries_written = written;
+    change_entries += written;
+  endtask
+
+  // Every one of the 4,096 entries, for a bank whose contents are unknown after a reset
+  task load_bank_all(int node, kz_apb_port apb, kz_fw_tables t, int bank);
+    kz_fw_router r = router(node, apb);
+    write_reg(node, apb, kz_pkg::RegTableAddr, 32'((bank & 1) << 16));
+    for (int dest = 0; dest < 4096; dest++) begin
+      bit [17:0] value = topo.exists(dest) ? stored_entry(t, node, dest) : '0;
+      write_reg(node, apb, kz_pkg::RegTableData, 32'(value));
+    end
+    r.whole_loads++;
+    r.shadow[bank & 1] = t;
+    r.last_load_entries = 4096;
+    entries_written = 4096;
   endtask
 
   // Bank commands
@@ -438,12 +659,17 @@ class kz_firmware;
   endfunction
 
   task arm(int node, kz_apb_port apb, int bank, int epoch, bit region);
+    kz_fw_router r = router(node, apb);
     write_reg(node, apb, kz_pkg::RegBankCmd, bank_command(kz_pkg::BankCmdArm, bank, epoch, region));
+    r.live[bank & 1] = 1;
+    r.bank_epoch[bank & 1] = 4'(epoch);
   endtask
 
   task commit(int node, kz_apb_port apb, int bank, int epoch, bit region);
+    kz_fw_router r = router(node, apb);
     write_reg(node, apb, kz_pkg::RegBankCmd,
               bank_command(kz_pkg::BankCmdCommit, bank, epoch, region));
+    r.current_bank = bank & 1;
   endtask
 
   // Only for a router that holds no traffic: a live network arms every router
@@ -466,7 +692,9 @@ class kz_firmware;
   endtask
 
   task enable(int node, kz_apb_port apb);
+    kz_fw_router r = router(node, apb);
     write_reg(node, apb, kz_pkg::RegCtrl, 32'h1);
+    r.enabled = 1;
   endtask
 
   // Read-back of a bank against the tables, for table checks
@@ -485,6 +713,533 @@ class kz_firmware;
       end
     end
   endtask
+
+  // Router records
+  function kz_fw_router router(int node, kz_apb_port apb = null);
+    if (!routers.exists(node)) routers[node] = new(node, apb);
+    else if (apb != null) routers[node].apb = apb;
+    return routers[node];
+  endfunction
+
+  function void fail(string text);
+    protocol_errors++;
+    if (protocol_errors <= error_limit) $error("firmware: %s", text);
+    if (protocol_errors == error_limit) begin
+      $display("firmware: stops after %0d protocol errors", error_limit);
+      stop = 1;
+    end
+  endfunction
+
+  function int unsigned clock();
+    foreach (routers[node]) if (routers[node].apb != null) return routers[node].apb.now();
+    return int'($time);
+  endfunction
+
+  task wait_cycles(int unsigned cycles);
+    foreach (routers[node])
+      if (routers[node].apb != null) begin
+        routers[node].apb.wait_cycles(cycles);
+        return;
+      end
+    #(cycles);
+  endtask
+
+  // Current epoch and tables after bring-up, and the start of learning from fault reports
+  function void adopt(kz_fw_tables tables, int epoch);
+    current = tables;
+    this.epoch = epoch;
+  endfunction
+
+  function void start_learning();
+    view = topo.copy();
+  endfunction
+
+  task write_try(int node, kz_apb_port apb, bit [11:0] addr, bit [31:0] data, output bit slverr);
+    apb.write(addr, data, slverr);
+  endtask
+
+  // Reading BANK_STATUS of one bank
+  function kz_pkg::bank_state_e status_state(bit [31:0] status, int bank);
+    return kz_pkg::bank_state_e'(status[16*bank+:2]);
+  endfunction
+
+  function bit [3:0] status_epoch(bit [31:0] status, int bank);
+    return status[16*bank+4+:4];
+  endfunction
+
+  // A refused arm or commit, or a router found in reset: both shadows are unknown from now
+  function void learned_reset(int node);
+    kz_fw_router r = routers[node];
+    if (r.excluded) return;
+    r.excluded = 1;
+    r.enabled = 0;
+    r.changing = 0;
+    r.distrust();
+    r.resets_learned++;
+    foreach (rejoin_pending[i]) if (rejoin_pending[i] == node) return;
+    rejoin_pending.push_back(node);
+    $display("firmware: router %03h was reset, left out until it rejoins", node);
+  endfunction
+
+  task enable_router(int node);
+    kz_fw_router r = routers[node];
+    write_reg(node, r.apb, kz_pkg::RegCtrl, 32'h1);
+    r.enabled = 1;
+  endtask
+
+  // Epoch change: load and arm everywhere, commit everywhere, drain check, retire everywhere
+  task change(kz_fw_tables next);
+    int new_epoch = (epoch + 1) % 16;
+    int old_epoch = epoch;
+    int members[$];
+    int old_bank[int];
+    bit passed;
+
+    busy = 1;
+    change_entries = 0;
+    change_start_cycle = clock();
+    foreach (routers[node])
+      if (!routers[node].excluded && routers[node].current_bank >= 0) members.push_back(node);
+    $display("firmware: change from epoch %0d to %0d on %0d routers, root %03h", old_epoch,
+             new_epoch, members.size(), next.root);
+    foreach (members[i]) old_bank[members[i]] = routers[members[i]].current_bank;
+    if (hooks != null) hooks.on_tables(next, new_epoch);
+
+    fork
+      begin
+        foreach (members[i])
+          fork
+            automatic int node = members[i];
+            prepare(node, next, new_epoch, old_bank[node] ^ 1);
+          join_none
+        wait fork;
+      end
+    join
+    prune(members);
+
+    if (stop) begin
+      busy = 0;
+      return;
+    end
+    fork
+      begin
+        foreach (members[i])
+          fork
+            automatic int node = members[i];
+            commit_router(node, old_bank[node] ^ 1);
+          join_none
+        wait fork;
+      end
+    join
+    prune(members);
+
+    drain_check(old_epoch, members, old_bank, passed);
+    if (passed) retire_all(members, old_bank);
+
+    epoch = new_epoch;
+    current = next;
+    changes_done++;
+    change_end_cycle = clock();
+    busy = 0;
+    $display("firmware: change to epoch %0d done in %0d cycles", new_epoch,
+             change_end_cycle - change_start_cycle);
+  endtask
+
+  function void prune(ref int members[$]);
+    int kept[$];
+    foreach (members[i]) if (!routers[members[i]].excluded) kept.push_back(members[i]);
+    members = kept;
+  endfunction
+
+  // Whole write when the bank's shadow is unknown, otherwise only the entries that differ
+  task prepare(int node, kz_fw_tables next, int new_epoch, int bank);
+    kz_fw_router r = routers[node];
+    bit slverr;
+    if (r.live[bank]) fail($sformatf("router %03h: bank %0d is still live at the start of a change",
+                                     node, bank));
+    load_bank(node, r.apb, next, bank, r.shadow[bank] == null, r.shadow[bank]);
+    if (hooks != null) hooks.before_arm(node);
+    if (r.excluded) return;
+    r.arm_cycle = r.apb.now();
+    r.changing = 1;
+    write_try(node, r.apb, kz_pkg::RegBankCmd,
+              bank_command(kz_pkg::BankCmdArm, bank, new_epoch, next.in_region(node)), slverr);
+    if (slverr) begin
+      $display("firmware: arm of bank %0d refused at %03h", bank, node);
+      learned_reset(node);
+      return;
+    end
+    r.live[bank] = 1;
+    r.bank_epoch[bank] = 4'(new_epoch);
+  endtask
+
+  task commit_router(int node, int bank);
+    kz_fw_router r = routers[node];
+    bit slverr;
+    if (hooks != null) hooks.before_commit(node);
+    if (r.excluded) return;
+    write_try(node, r.apb, kz_pkg::RegBankCmd,
+              bank_command(kz_pkg::BankCmdCommit, bank, 0, 0), slverr);
+    if (slverr) begin
+      $display("firmware: commit of bank %0d refused at %03h", bank, node);
+      learned_reset(node);
+      return;
+    end
+    r.commit_cycle = r.apb.now();
+    r.current_bank = bank;
+  endtask
+
+  // Two passes over the old epoch's bank at every router. A pass reads BANK_STATUS and
+  // then DRAIN of the bank it names. Both passes start again until every count is zero,
+  // every event counter is unchanged and no router was reset in between.
+  task drain_check(int old_epoch, int members[$], int old_bank[int], output bit passed);
+    int order[$];
+    passed = 0;
+    if (drain_order.size() > 0) begin
+      foreach (drain_order[i])
+        foreach (members[j]) if (members[j] == drain_order[i]) order.push_back(drain_order[i]);
+      foreach (members[j]) if (!(members[j] inside {order})) order.push_back(members[j]);
+    end else order = members;
+
+    for (int attempt = 0; attempt < drain_attempt_limit && !passed && !stop; attempt++) begin
+      bit [31:0] first[int];
+      bit skip[int];
+      int resets[int];
+      bit ok = 1;
+
+      if (attempt > 0) begin
+        drain_checks_failed++;
+        wait_cycles(drain_retry_gap);
+      end
+      foreach (order[i]) resets[order[i]] = routers[order[i]].resets_learned;
+
+      foreach (order[i]) begin
+        int node = order[i];
+        bit [31:0] status, drain;
+        if (hooks != null) hooks.before_drain_read(1, node);
+        if (routers[node].excluded) begin
+          skip[node] = 1;
+          continue;
+        end
+        read_reg(node, routers[node].apb, kz_pkg::RegBankStatus, status);
+        if (status_state(status, old_bank[node]) != kz_pkg::BankDraining ||
+            status_epoch(status, old_bank[node]) != 4'(old_epoch)) begin
+          skip[node] = 1;
+          continue;
+        end
+        read_reg(node, routers[node].apb, kz_pkg::RegDrain0 + 12'(4 * old_bank[node]), drain);
+        first[node] = drain;
+        if (drain[7:0] != 0) ok = 0;
+      end
+      drain_passes++;
+      if (hooks != null) hooks.after_pass(1, ok);
+      if (!ok) continue;
+
+      foreach (order[i]) begin
+        int node = order[i];
+        bit [31:0] status, drain;
+        if (skip.exists(node)) continue;
+        if (hooks != null) hooks.before_drain_read(2, node);
+        if (routers[node].excluded || routers[node].resets_learned != resets[node]) begin
+          ok = 0;
+          continue;
+        end
+        read_reg(node, routers[node].apb, kz_pkg::RegBankStatus, status);
+        if (status_state(status, old_bank[node]) != kz_pkg::BankDraining ||
+            status_epoch(status, old_bank[node]) != 4'(old_epoch)) begin
+          ok = 0;
+          continue;
+        end
+        read_reg(node, routers[node].apb, kz_pkg::RegDrain0 + 12'(4 * old_bank[node]), drain);
+        if (drain != first[node]) ok = 0;
+      end
+      foreach (order[i]) if (routers[order[i]].resets_learned != resets[order[i]]) ok = 0;
+      drain_passes++;
+      if (hooks != null) hooks.after_pass(2, ok);
+      passed = ok;
+    end
+    if (!passed)
+      fail($sformatf("drain check of epoch %0d did not pass in %0d attempts", old_epoch,
+                     drain_attempt_limit));
+  endtask
+
+  task retire_all(int members[$], int old_bank[int]);
+    fork
+      begin
+        foreach (members[i])
+          fork
+            automatic int node = members[i];
+            retire_router(node, old_bank[node]);
+          join_none
+        wait fork;
+      end
+    join
+  endtask
+
+  task retire_router(int node, int bank);
+    kz_fw_router r = routers[node];
+    bit slverr;
+    if (r.excluded) return;
+    write_try(node, r.apb, kz_pkg::RegBankCmd, bank_command(kz_pkg::BankCmdRetire, bank, 0, 0),
+              slverr);
+    if (slverr) begin
+      bit [31:0] status;
+      read_reg(node, r.apb, kz_pkg::RegBankStatus, status);
+      if (status_state(status, bank) == kz_pkg::BankFree && status_state(status, bank ^ 1) ==
+          kz_pkg::BankFree) begin
+        learned_reset(node);
+        return;
+      end
+      fail($sformatf("router %03h: retire of bank %0d refused after the drain check passed, BANK_STATUS %08h",
+                     node, bank, status));
+      return;
+    end
+    r.live[bank] = 0;
+    r.changing = 0;
+    r.retire_cycle = r.apb.now();
+  endtask
+
+  // Rejoin of a reset router between changes: whole write, enable, arm and commit
+  task rejoin(int node, int threshold, int hop_budget);
+    kz_fw_router r = routers[node];
+    int unsigned waited = 0;
+    bit slverr;
+    bit region = current.in_region(node);
+    r.rejoins++;
+    if (r.rejoins > 4) begin
+      fail($sformatf("router %03h: no more rejoins after %0d", node, r.rejoins - 1));
+      return;
+    end
+    while (r.apb.in_reset() && waited < 10000) begin
+      r.apb.wait_cycles(8);
+      waited += 8;
+    end
+    if (hooks != null) hooks.before_rejoin(node);
+    $display("firmware: rejoin of %03h with epoch %0d", node, epoch);
+    configure(node, r.apb, threshold, hop_budget);
+    write_bitmap(node, r.apb);
+    load_bank_all(node, r.apb, current, 0);
+    if (probe_disabled_arm) begin
+      write_try(node, r.apb, kz_pkg::RegBankCmd, bank_command(kz_pkg::BankCmdArm, 0, epoch, region),
+                slverr);
+      if (slverr) disabled_arms_refused++;
+      else fail($sformatf("router %03h: arm accepted while disabled", node));
+    end
+    enable_router(node);
+    write_try(node, r.apb, kz_pkg::RegBankCmd, bank_command(kz_pkg::BankCmdArm, 0, epoch, region),
+              slverr);
+    if (slverr) fail($sformatf("router %03h: rejoin arm refused", node));
+    write_try(node, r.apb, kz_pkg::RegBankCmd, bank_command(kz_pkg::BankCmdCommit, 0, 0, 0), slverr);
+    if (slverr) fail($sformatf("router %03h: rejoin commit refused", node));
+    r.live[0] = 1;
+    r.bank_epoch[0] = 4'(epoch);
+    r.current_bank = 0;
+    r.excluded = 0;
+  endtask
+
+  // Fault reports at the firmware's node
+  function void learn_report(kz_fw_message message);
+    int node = message.report_node();
+    int port = message.report_port();
+    reports_seen++;
+    if (view == null) return;
+    if (view.neighbour(node, port) < 0) begin
+      fail($sformatf("fault report from %03h names port %0d", node, port));
+      return;
+    end
+    if (message.kind() == kz_pkg::ReportLinkDown && view.link_ok(node, port)) begin
+      view.fail_link(node, port);
+      pending_faults = 1;
+    end else if (message.kind() == kz_pkg::ReportLinkUp && view.channel_failed(node, port)) begin
+      view.restore_link(node, port);
+      pending_faults = 1;
+    end
+    last_report_cycle = message.cycle;
+  endfunction
+
+  // A router whose every link is reported down is probed. A router that is in reset or
+  // disabled was reset.
+  task probe_routers();
+    foreach (routers[node]) begin
+      kz_fw_router r = routers[node];
+      bit [31:0] ctrl;
+      bit slverr;
+      if (r.excluded || view == null || view.live_mask(node) != '0) continue;
+      if (r.apb.in_reset()) begin
+        learned_reset(node);
+        continue;
+      end
+      r.apb.read(kz_pkg::RegCtrl, ctrl, slverr);
+      if (slverr || !ctrl[0]) learned_reset(node);
+    end
+  endtask
+
+  // Mailbox send: DATA0..2 then CMD, retried while TX is busy
+  task send_message(int node, int dest, bit [79:0] payload, bit neighbour, int port,
+                    output bit sent);
+    kz_fw_router r = routers[node];
+    bit [31:0] status;
+    bit slverr;
+    sent = 0;
+    for (int attempt = 0; attempt < 200 && !sent; attempt++) begin
+      r.apb.read(kz_pkg::RegMboxStatus, status, slverr);
+      if (slverr) break;
+      if (status[0]) begin
+        r.apb.wait_cycles(4);
+        continue;
+      end
+      write_reg(node, r.apb, kz_pkg::RegMboxTxData0, payload[31:0]);
+      write_reg(node, r.apb, kz_pkg::RegMboxTxData1, payload[63:32]);
+      write_reg(node, r.apb, kz_pkg::RegMboxTxData2, 32'(payload[79:64]));
+      write_try(node, r.apb, kz_pkg::RegMboxTxCmd,
+                32'((int'(neighbour) << 16) | ((port & 7) << 12) | (dest & 12'hFFF)), slverr);
+      sent = !slverr;
+    end
+    if (sent) r.sent++;
+  endtask
+
+  // Next port on a shortest path over the links firmware believes are up
+  function int next_port(int node, int dest);
+    kz_topology net = view != null ? view : topo;
+    int distance[int];
+    int pending[$];
+    int best = 0;
+    distance[dest] = 0;
+    pending.push_back(dest);
+    while (pending.size() > 0) begin
+      int at = pending.pop_front();
+      for (int port = 1; port <= 6; port++) begin
+        int prev = net.neighbour(at, port);
+        if (!net.link_ok(at, port) || distance.exists(prev)) continue;
+        distance[prev] = distance[at] + 1;
+        pending.push_back(prev);
+      end
+    end
+    for (int port = 1; port <= 6; port++) begin
+      int next = net.neighbour(node, port);
+      if (net.link_ok(node, port) && distance.exists(next) && distance.exists(node) &&
+          distance[next] + 1 == distance[node])
+        return port;
+    end
+    return best;
+  endfunction
+
+  // Every flit in the RX FIFO: read, pop, then deliver or forward
+  task service_mailbox(int node);
+    kz_fw_router r = routers[node];
+    bit [31:0] status;
+    bit slverr;
+    r.apb.read(kz_pkg::RegMboxStatus, status, slverr);
+    while (!slverr && status[16]) begin
+      kz_fw_message message;
+      bit [127:0] flit;
+      bit [31:0] word;
+      for (int i = 0; i < 4; i++) begin
+        read_reg(node, r.apb, kz_pkg::RegMboxRxData0 + 12'(4 * i), word);
+        flit[32*i+:32] = word;
+      end
+      write_reg(node, r.apb, kz_pkg::RegMboxRxPop, 32'h1);
+      r.mailbox_reads++;
+      message = new(node, flit, r.apb.now());
+      if (hooks != null) hooks.on_read(message);
+      handle_message(message);
+      r.apb.read(kz_pkg::RegMboxStatus, status, slverr);
+    end
+  endtask
+
+  // A message for this node is delivered. Any other one is passed on: routed again when it
+  // came as a routed message (the build without the relay lands every hop in a mailbox),
+  // hop by hop over live links when it was ejected or travels by neighbour messages.
+  task handle_message(kz_fw_message message);
+    kz_pkg::kz_header_t header = message.header();
+    int node = message.node;
+    bit sent;
+    if (int'(header.dest) == node) begin
+      inbox.push_back(message);
+      if (node == firmware_node &&
+          message.kind() inside {kz_pkg::ReportLinkDown, kz_pkg::ReportLinkUp})
+        learn_report(message);
+      if (hooks != null) hooks.on_message(message);
+      return;
+    end
+    if (!header.neighbour && header.eject_cause == kz_pkg::EjectNone) begin
+      send_message(node, int'(header.dest), message.flit[127:48], 0, 0, sent);
+    end else begin
+      int port = next_port(node, int'(header.dest));
+      if (port == 0) begin
+        undeliverable++;
+        $display("firmware: no live path from %03h for %s", node, message.describe());
+        return;
+      end
+      send_message(node, int'(header.dest), message.flit[127:48], 1, port, sent);
+    end
+    if (sent) forwarded++;
+    else undeliverable++;
+  endtask
+
+  // Interrupt service: event FIFO, mailbox, and the sticky error bit
+  task service_irq(int node);
+    kz_fw_router r = routers[node];
+    bit [31:0] status, entries, entry;
+    read_reg(node, r.apb, kz_pkg::RegIrqStatus, status);
+    if (status[kz_pkg::IrqEvent]) begin
+      read_reg(node, r.apb, kz_pkg::RegEventStatus, entries);
+      for (int i = 0; i < int'(entries[4:0]); i++) begin
+        read_reg(node, r.apb, kz_pkg::RegEventData, entry);
+        events[node].push_back(entry);
+      end
+      if (entries[8]) write_reg(node, r.apb, kz_pkg::RegEventStatus, 32'h100);
+    end
+    if (status[kz_pkg::IrqMailbox]) service_mailbox(node);
+    if (status[kz_pkg::IrqError]) write_reg(node, r.apb, kz_pkg::RegIrqStatus, 32'(1 << kz_pkg::IrqError));
+    irq_serviced[node]++;
+  endtask
+
+  // One process per router: on the interrupt, or by polling the mailbox
+  task mailbox_agent(int node);
+    kz_fw_router r = routers[node];
+    while (!stop) begin
+      bit seen;
+      if (r.excluded || r.mailbox_paused || r.apb.in_reset()) begin
+        r.apb.wait_cycles(16);
+        continue;
+      end
+      if (use_irq) begin
+        r.apb.wait_irq(256, seen);
+        if (stop) break;
+        if (!seen || r.excluded || r.mailbox_paused || r.apb.in_reset()) continue;
+        irq_seen[node]++;
+        service_irq(node);
+      end else begin
+        r.apb.wait_cycles(poll_period);
+        if (stop || r.excluded || r.mailbox_paused || r.apb.in_reset()) continue;
+        service_mailbox(node);
+      end
+    end
+  endtask
+
+  // Changes on learned faults, rejoins between changes
+  task agent(int threshold, int hop_budget);
+    while (!stop) begin
+      wait_cycles(16);
+      if (stop) break;
+      if (busy) continue;
+      if (pending_faults || rejoin_pending.size() > 0) probe_routers();
+      while (rejoin_pending.size() > 0) begin
+        int node = rejoin_pending.pop_front();
+        rejoin(node, threshold, hop_budget);
+      end
+      if (pending_faults && clock() - last_report_cycle >= report_settle) begin
+        pending_faults = 0;
+        change(compute());
+      end
+    end
+  endtask
+
+  // Nothing left to do: no fault waiting, no rejoin, no change running
+  function bit settled();
+    return !busy && !pending_faults && rejoin_pending.size() == 0;
+  endfunction
 endclass
 
 `endif
