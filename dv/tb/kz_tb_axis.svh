@@ -10,9 +10,27 @@ class kz_tb_ingress;
   bit          valid;
   int          gap_percent = 10;
 
+  // Ejected packets waiting to be sent again. They go ahead of new packets, and their
+  // storage is a count of whole packets because the specification gives no bound yet.
+  kz_tb_packet reinject_store[$];
+  int          reinject_depth = 64;
+  int          reinject_high;
+
   // Statistics
   int unsigned beats_sent;
   int unsigned packets_sent;
+  int unsigned reinjected;
+
+  // First beats accepted, new and reinjected packets, while recording
+  bit          recording;
+  int unsigned new_starts[$];
+  int unsigned reinject_starts[$];
+
+  // Longest run of cycles with TVALID high and TREADY low, while measuring
+  bit          measuring;
+  int unsigned stall_run;
+  int unsigned longest_stall;
+  int unsigned longest_stall_cycle;
 
   function new(virtual kz_tb_node_if vif, int index, int node);
     this.vif = vif;
@@ -21,7 +39,21 @@ class kz_tb_ingress;
   endfunction
 
   function bit idle();
-    return current == null && queue.size() == 0;
+    return current == null && queue.size() == 0 && reinject_store.size() == 0;
+  endfunction
+
+  function void store(kz_tb_packet packet);
+    if (reinject_store.size() >= reinject_depth)
+      kz_tb_pkg::tb_error($sformatf("ingress %03h: reinjection storage of %0d packets is full",
+                                    node, reinject_depth));
+    reinject_store.push_back(packet);
+    if (reinject_store.size() > reinject_high) reinject_high = reinject_store.size();
+  endfunction
+
+  function bit [127:0] beat_of(kz_tb_packet packet, int beat);
+    bit [127:0] data = packet.beat_data(beat);
+    if (beat == 0 && packet.reinject) data[23:12] = 12'(packet.src);
+    return data;
   endfunction
 
   // Once per cycle, just after the clock edge
@@ -30,6 +62,7 @@ class kz_tb_ingress;
 
     // A packet cut by a reset is lost with the router; one not started is sent later
     if (vif.rst_n !== 1'b1) begin
+      kz_tb_apb::committed[node] = 0;
       if (current != null && beat > 0) current = null;
       beat = 0;
       valid = 0;
@@ -37,8 +70,27 @@ class kz_tb_ingress;
       return;
     end
 
+    if (measuring && valid && vif.ingress_rsp.tready !== 1'b1) begin
+      stall_run++;
+      if (stall_run > longest_stall) begin
+        longest_stall = stall_run;
+        longest_stall_cycle = cycle;
+      end
+    end else begin
+      stall_run = 0;
+    end
+
     if (valid && vif.ingress_rsp.tready === 1'b1) begin
-      if (beat == 0) scoreboard.on_inject(current, index, cycle);
+      if (beat == 0) begin
+        scoreboard.on_inject(current, index, cycle);
+        if (current.reinject) reinjected++;
+        if (recording) begin
+          if (current.reinject) reinject_starts.push_back(cycle);
+          else new_starts.push_back(cycle);
+        end
+        if (kz_tb_pkg::epoch_monitor != null)
+          kz_tb_pkg::epoch_monitor.on_inject(current, index, cycle);
+      end
       beats_sent++;
       beat++;
       valid = 0;
@@ -51,7 +103,15 @@ class kz_tb_ingress;
 
     // TVALID stays up with the same beat until it is taken
     if (valid) return;
-    if (current == null && queue.size() > 0) begin
+    // Firmware enables a router before it commits its first bank; no packet starts between
+    if (beat == 0 && !(kz_tb_apb::committed.exists(node) && kz_tb_apb::committed[node])) begin
+      vif.ingress_req <= '0;
+      return;
+    end
+    if (current == null && reinject_store.size() > 0) begin
+      current = reinject_store.pop_front();
+      beat = 0;
+    end else if (current == null && queue.size() > 0) begin
       current = queue.pop_front();
       beat = 0;
     end
@@ -59,7 +119,7 @@ class kz_tb_ingress;
     if (current != null && $urandom_range(99) >= gap_percent) begin
       valid = 1;
       req.tvalid = 1'b1;
-      req.tdata = current.beat_data(beat);
+      req.tdata = beat_of(current, beat);
       req.tlast = beat == current.length - 1;
       req.tuser.first = beat == 0;
       req.tuser.reinject = current.reinject;
@@ -119,7 +179,9 @@ class kz_tb_egress;
       users.push_back(req.tuser);
       beats_taken++;
       if (req.tlast === 1'b1) begin
-        scoreboard.on_egress(index, beats, users, cycle);
+        if (kz_tb_pkg::epoch_monitor != null)
+          kz_tb_pkg::epoch_monitor.on_egress(index, beats, users, cycle);
+        else scoreboard.on_egress(index, beats, users, cycle);
         beats.delete();
         users.delete();
       end else if (beats.size() >= kz_pkg::MaxPacketFlits) begin

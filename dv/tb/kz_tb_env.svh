@@ -122,9 +122,9 @@ class kz_tb_env;
     if (!topo.alive(node)) return;
     firmware.configure(node, apb[i], threshold, hop_budget);
     firmware.load_bank(node, apb[i], tables, 0, 1'b1);
-    firmware.arm_commit(node, apb[i], 0, epoch, tables.in_region(node));
     firmware.write_bitmap(node, apb[i]);
     firmware.enable(node, apb[i]);
+    firmware.arm_commit(node, apb[i], 0, epoch, tables.in_region(node));
   endtask
 
   // Tables, registers and enable at every router, then the links come up

@@ -28,7 +28,12 @@ class kz_tb_tests;
       "link_skew": link_skew();
       "throughput": throughput();
       "speed": speed();
-      default: kz_tb_pkg::tb_error($sformatf("no test named '%s'", name));
+      default: begin
+        kz_tb_tests_epoch epoch_tests = new(env);
+        bit found;
+        epoch_tests.run_epoch(name, found);
+        if (!found) kz_tb_pkg::tb_error($sformatf("no test named '%s'", name));
+      end
     endcase
   endtask
 
