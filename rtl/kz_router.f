@@ -9,6 +9,7 @@ ${KZ_ROOT}/rtl/input/kz_input_port.sv
 ${KZ_ROOT}/rtl/route/kz_route_table.sv
 ${KZ_ROOT}/rtl/route/kz_route_lookup.sv
 ${KZ_ROOT}/rtl/reconfig/kz_reconfig_ctrl.sv
+${KZ_ROOT}/rtl/reconfig/kz_mailbox.sv
 ${KZ_ROOT}/rtl/alloc/kz_deadlock_detector.sv
 ${KZ_ROOT}/rtl/alloc/kz_vc_alloc.sv
 ${KZ_ROOT}/rtl/alloc/kz_sw_alloc.sv
@@ -18,5 +19,7 @@ ${KZ_ROOT}/rtl/xbar/kz_output_port.sv
 ${KZ_ROOT}/rtl/local/kz_local_ingress.sv
 ${KZ_ROOT}/rtl/local/kz_local_egress.sv
 ${KZ_ROOT}/rtl/local/kz_local_if.sv
+${KZ_ROOT}/rtl/regs/kz_counters.sv
+${KZ_ROOT}/rtl/regs/kz_event_fifo.sv
 ${KZ_ROOT}/rtl/regs/kz_regs.sv
 ${KZ_ROOT}/rtl/top/kz_router.sv

@@ -1,20 +1,22 @@
 // One input port with a model of its link partner, allocator and lookup
 //
 // The environment plays the upstream output port (credits, flits), the allocator
-// (grants from front_o, recovery) and the lookup pipeline (grants and responses),
-// and checks the port against a model of its specified behaviour. The model keeps
-// the flits the port must hold per lane and the route each packet must show.
+// (grants from front_o, recovery, reroute and timeout), the lookup pipeline
+// (grants and responses) and the bank state, and checks the port against a model
+// of its specified behaviour. The model keeps the flits the port must hold per
+// lane, the route each packet must show and the resident count changes of each
+// cycle.
 module tb_input_port_env
   import kz_pkg::*;
 #(
-  parameter int unsigned PortIndex = 1
+  parameter int unsigned PortIndex = 1,
+  parameter kz_cfg_t     Cfg       = KzDefaultCfg
 ) (
   input  logic        clk_i,
   output logic        done_o,
   output int unsigned errors_o
 );
 
-  localparam kz_cfg_t Cfg = KzDefaultCfg;
   localparam int unsigned LivenessCycles = 400;
   localparam int unsigned LookupWaitCycles = 40;
   localparam int unsigned DrainCycles = 3000;
@@ -27,6 +29,8 @@ module tb_input_port_env
     EventRecoverBlocked,
     EventRecoverHops,
     EventEject,
+    EventEjectTimeout,
+    EventTruncate,
     NumEvents
   } event_e;
 
@@ -36,7 +40,10 @@ module tb_input_port_env
     RouteDetour,
     RouteEscape,
     RouteHops,
-    RouteBlocked
+    RouteBlocked,
+    RouteMailbox,
+    RouteNeighbour,
+    RouteStranded
   } route_kind_e;
 
   typedef enum int unsigned {
@@ -48,6 +55,7 @@ module tb_input_port_env
   // A flit the port holds
   typedef struct {
     int unsigned          packet;
+    bit                   synth;
     bit                   head;
     bit                   tail;
     bit                   poison;
@@ -70,6 +78,13 @@ module tb_input_port_env
     hops_t       hops;
     bit          phase;
     epoch_t      epoch;
+    bit          neighbour;
+    port_index_t nbr_port;
+    bit          bindable;
+    bit          bound;
+    bit          bank;
+    bit          rerouted;
+    bit          truncated;
     route_kind_e kind;
     bit          lookup;
     bit          stored;
@@ -92,6 +107,10 @@ module tb_input_port_env
     lane_e       lane;
     kz_route_t   route;
     cause_e      cause;
+    bit          detour;
+    bit          escape_lane;
+    bit          bound;
+    bit          bank;
   } answer_t;
 
   // Port under test
@@ -108,6 +127,11 @@ module tb_input_port_env
   kz_vc_front_t    [NumLanes-1:0] front;
   logic            [NumLanes-1:0] grant;
   logic            [NumLanes-1:0] recover;
+  logic            [NumLanes-1:0] reroute;
+  logic            [NumLanes-1:0] timeout;
+  kz_bank_t        [NumBanks-1:0] bank;
+  net_mask_t                      link_live;
+  kz_resident_delta_t             count;
   kz_flit_t                       xbar;
   kz_port_events_t                events;
 
@@ -123,12 +147,17 @@ module tb_input_port_env
     .tx_live_i   (tx_live),
     .node_cfg_i  (node_cfg),
     .region_i    (region),
+    .bank_i      (bank),
+    .link_live_i (link_live),
     .lookup_req_o(lookup_req),
     .lookup_gnt_i(lookup_gnt),
     .lookup_rsp_i(lookup_rsp),
     .front_o     (front),
     .grant_i     (grant),
     .recover_i   (recover),
+    .reroute_i   (reroute),
+    .timeout_i   (timeout),
+    .count_o     (count),
     .xbar_flit_o (xbar),
     .events_o    (events)
   );
@@ -157,6 +186,42 @@ module tb_input_port_env
   int unsigned lookup_idle;
   int unsigned errors;
   int unsigned marker_z;
+
+  // Bank state and live links as driven, and changes planned for later cycles.
+  // Both change only at the start of a partner cycle, so the model and the port
+  // see them in the same cycles.
+  typedef struct {
+    longint   at;
+    kz_bank_t value[NumBanks];
+  } bank_plan_t;
+
+  bank_plan_t  bank_plans      [$];
+  net_mask_t   live_next;
+  bit          drop_request;
+  longint      close_cycle;
+  bit          bind_valid;
+  int unsigned bind_id;
+  int unsigned retry_list      [$];
+  bit          retry_new;
+  int unsigned retry_id;
+  int unsigned empty_percent;
+  int unsigned reroute_set     [$];
+  int unsigned expect_inc      [NumBanks];
+  int unsigned expect_dec      [NumBanks];
+  int          resident        [NumBanks];
+  longint      count_cycles;
+  int unsigned truncate_flits;
+  int unsigned synth_flits;
+  int unsigned marked_flits;
+  int unsigned reroute_count;
+  int unsigned timeout_count;
+  int unsigned bound_heads;
+  int unsigned dec_seen;
+  int unsigned reroute_percent;
+  bit          force_reroute   [NumLanes];
+  bit          force_timeout   [NumLanes];
+  int unsigned timeout_percent;
+  int unsigned neighbour_percent;
 
   // Policies of the partners, in percent per cycle
   int unsigned grant_percent;
@@ -222,7 +287,9 @@ module tb_input_port_env
   // Fields of a computed route that the specification fixes
   function automatic bit computed_match(input kz_route_t seen, input kz_route_t expected);
     return seen.ports == expected.ports && seen.lane == expected.lane &&
-           seen.to_local == expected.to_local && !seen.discard && !seen.eject;
+           seen.to_local == expected.to_local && !seen.discard && seen.eject == expected.eject &&
+           seen.eject_cause == expected.eject_cause && seen.bound == expected.bound &&
+           (!seen.bound || seen.bank == expected.bank);
   endfunction
 
   // Link partner queue
@@ -249,8 +316,43 @@ module tb_input_port_env
     header.hops = hops;
     header.phase = phase;
     header.epoch = epoch;
+    header.neighbour = 1'b0;
     data[HeaderWidth-1:0] = header;
     return data;
+  endfunction
+
+  function automatic logic [DataWidth-1:0] control_data(input node_t dest, input bit neighbour,
+                                                        input port_index_t nbr_port,
+                                                        input epoch_t epoch);
+    logic       [DataWidth-1:0] data;
+    kz_header_t                 header;
+    data = head_data(dest, 0, 0, epoch);
+    header = kz_header_t'(data[HeaderWidth-1:0]);
+    header.control = 1'b1;
+    header.neighbour = neighbour;
+    header.nbr_port = nbr_port;
+    data[HeaderWidth-1:0] = header;
+    return data;
+  endfunction
+
+  task automatic queue_control(input node_t dest, input bit neighbour, input port_index_t nbr_port,
+                               input epoch_t epoch, input int unsigned gap);
+    queue_flit(LaneControl, 1'b1, 1'b1, control_data(dest, neighbour, nbr_port, epoch), 1'b0, gap);
+  endtask
+
+  // Live bank whose epoch matches, the current one should two match
+  function automatic bit bank_of(input epoch_t epoch, output bit which);
+    bit match[NumBanks];
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      match[b] = bank[b].state != BankFree && bank[b].epoch == epoch;
+    end
+    which = match[1] && (!match[0] || bank[1].state == BankCurrent);
+    return match[0] || match[1];
+  endfunction
+
+  function automatic bit current_of(output bit which);
+    which = bank[1].state == BankCurrent;
+    return bank[0].state == BankCurrent || bank[1].state == BankCurrent;
   endfunction
 
   task automatic queue_packet(input lane_e lane, input int unsigned length, input node_t dest,
@@ -262,10 +364,13 @@ module tb_input_port_env
     end
   endtask
 
-  // Expected route compute for a new head
-  task automatic classify(input int unsigned id);
-    packet_t p;
-    p = packets[id];
+  // Expected route compute for a head, with the live links of now. A head routed
+  // again after a reroute waits in reroute_set for its lookup instead of the
+  // arrival-order queue.
+  function automatic packet_t classified(input packet_t head);
+    packet_t   p;
+    net_mask_t live_minimal;
+    p = head;
     p.route = '0;
     p.lookup = 1'b1;
     if (p.dest == node_cfg.self) begin
@@ -274,24 +379,87 @@ module tb_input_port_env
       p.route.ports = 7'b000_0001;
       p.route.lane = p.lane;
       p.route.to_local = 1'b1;
-    end else if (p.lane != LaneAdaptive) begin
+    end else if (p.lane == LaneControl && !LocalPort && (p.neighbour || !Cfg.ControlRelay)) begin
+      p.kind = RouteMailbox;
+      p.lookup = 1'b0;
+      p.route.ports = 7'b000_0001;
+      p.route.lane = LaneControl;
+      p.route.to_local = 1'b1;
+    end else if (p.lane == LaneControl && LocalPort && p.neighbour) begin
+      p.kind = RouteNeighbour;
+      p.lookup = 1'b0;
+      p.route.lane = LaneControl;
+      if (p.nbr_port >= 1 && p.nbr_port <= 6 && link_live[p.nbr_port-1]) begin
+        p.route.ports = 7'(1) << p.nbr_port;
+      end else begin
+        p.route.ports = 7'b000_0001;
+        p.route.to_local = 1'b1;
+        p.route.eject = 1'b1;
+        p.route.eject_cause = EjectLostPath;
+      end
+    end else if (p.lane != LaneAdaptive || p.bound) begin
       p.kind = RouteEscape;
     end else if (node_cfg.hop_budget != 0 && p.hops >= node_cfg.hop_budget) begin
       p.kind = RouteHops;
     end else if (Cfg.DetourTable && region) begin
       p.kind = RouteDetour;
     end else begin
-      p.kind = RouteMinimal;
-      p.lookup = 1'b0;
-      p.route.ports = {kz_tb_common_pkg::minimal_ports(node_cfg.self, p.dest,
-          32'(node_cfg.radix_x), 32'(node_cfg.radix_y), 32'(node_cfg.radix_z)), 1'b0};
-      p.route.lane = LaneAdaptive;
+      live_minimal = kz_tb_common_pkg::minimal_ports(node_cfg.self, p.dest,
+          32'(node_cfg.radix_x), 32'(node_cfg.radix_y), 32'(node_cfg.radix_z)) & link_live;
+      if (live_minimal == '0) begin
+        p.kind = RouteStranded;
+      end else begin
+        p.kind = RouteMinimal;
+        p.lookup = 1'b0;
+        p.route.ports = {live_minimal, 1'b0};
+        p.route.lane = LaneAdaptive;
+      end
+    end
+    return p;
+  endfunction
+
+  function automatic void classify(input int unsigned id);
+    packet_t p;
+    p = classified(packets[id]);
+    if (p.kind == RouteNeighbour && p.route.eject) begin
+      expected_events[EventEject]++;
     end
     packets[id] = p;
     if (p.lookup) begin
-      lookup_order.push_back(id);
+      if (p.rerouted) begin
+        reroute_set.push_back(id);
+      end else begin
+        lookup_order.push_back(id);
+      end
     end
-  endtask
+  endfunction
+
+  // Lookup kind, lane and fields a head's request must carry
+  function automatic lookup_kind_e request_kind(input packet_t p);
+    case (p.kind)
+      RouteDetour: return LookupDetour;
+      RouteHops, RouteStranded, RouteBlocked: return LookupRecover;
+      default: return LookupEscape;
+    endcase
+  endfunction
+
+  // A rerouted head must not look like another waiting request, or the lookup
+  // partner could not tell which one the port asked for
+  function automatic bit request_unique(input packet_t p);
+    int unsigned others[$];
+    if (!p.lookup) begin
+      return 1'b1;
+    end
+    others = {lookup_order, reroute_set, retry_list};
+    foreach (others[n]) begin
+      packet_t o;
+      o = packets[others[n]];
+      if (o.lane == p.lane && o.dest == p.dest && request_kind(o) == request_kind(p)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
 
   // A flit reaching the port in this cycle
   task automatic receive(input lane_e lane, input send_t item, input int unsigned occupancy);
@@ -318,6 +486,13 @@ module tb_input_port_env
       p.hops = header.hops;
       p.phase = header.phase;
       p.epoch = header.epoch;
+      p.neighbour = header.neighbour;
+      p.nbr_port = header.nbr_port;
+      p.bindable = lane != LaneAdaptive && !(LocalPort && lane == LaneControl && p.neighbour);
+      p.bound = 1'b0;
+      p.bank = 1'b0;
+      p.rerouted = 1'b0;
+      p.truncated = 1'b0;
       p.kind = RouteMinimal;
       p.lookup = 1'b0;
       p.stored = 1'b0;
@@ -334,6 +509,8 @@ module tb_input_port_env
       packets[id] = p;
       classify(id);
       open_packet[lane] = id;
+      bind_valid = 1'b1;
+      bind_id = id;
     end else begin
       id = open_packet[lane];
     end
@@ -343,12 +520,21 @@ module tb_input_port_env
       packets[id].tail_arrival = cycle;
     end
     held.packet = id;
+    held.synth  = 1'b0;
     held.head   = item.head;
     held.tail   = item.tail;
     held.poison = item.poison;
     held.data   = item.data;
     waiting[lane].push_back(held);
   endtask
+
+  function automatic kz_route_t computed_route(input packet_t p);
+    kz_route_t route;
+    route = p.route;
+    route.bound = p.bound;
+    route.bank = p.bank;
+    return route;
+  endfunction
 
   // Front of each lane against the model
   task automatic check_front(input kz_vc_front_t seen[NumLanes]);
@@ -389,20 +575,15 @@ module tb_input_port_env
             fail($sformatf("lane %0d packet %0d routed before its lookup answer", l, id));
           end else if (seen[l].route !== p.route) begin
             fail($sformatf(
-                 "lane %0d packet %0d route %p, expected %p", l, id, seen[l].route, p.route));
+                 "lane %0d packet %0d route %p, expected %p (%s, rerouted %b, bound %b)", l, id,
+                 seen[l].route, p.route, p.kind.name(), p.rerouted, p.bound));
           end
-        end else if (!computed_match(seen[l].route, p.route)) begin
+        end else if (!computed_match(seen[l].route, computed_route(p))) begin
           fail($sformatf(
-               "lane %0d packet %0d route %p, expected ports %b lane %0d local %b",
-               l,
-               id,
-               seen[l].route,
-               p.route.ports,
-               p.route.lane,
-               p.route.to_local
-               ));
+               "lane %0d packet %0d route %p, expected %p", l, id, seen[l].route, computed_route(
+               p)));
         end
-        if (f.head && !p.lookup) begin
+        if (f.head && !p.lookup && !p.rerouted) begin
           // Heads are routed in arrival order, so no older lookup may still wait
           foreach (lookup_order[n]) begin
             if (packets[lookup_order[n]].arrival < p.arrival) begin
@@ -429,6 +610,15 @@ module tb_input_port_env
     end
   endtask
 
+  // A bound packet's tail leaves the port
+  function automatic void release_packet(input int unsigned id);
+    kz_route_t route;
+    route = packets[id].lookup ? packets[id].route : computed_route(packets[id]);
+    if (route.bound) begin
+      expect_dec[route.bank]++;
+    end
+  endfunction
+
   // Crossbar flit for last cycle's grant, returns the lane that popped or -1
   function automatic int check_xbar();
     int popped;
@@ -450,6 +640,7 @@ module tb_input_port_env
       end
       if (pending_flit.tail) begin
         packets[pending_flit.packet].last_out = cycle;
+        release_packet(pending_flit.packet);
       end
       out_log.push_back(cycle);
       pending_valid = 1'b0;
@@ -464,7 +655,11 @@ module tb_input_port_env
     for (int unsigned l = 0; l < NumLanes; l++) begin
       if (int'(l) != popped && waiting[l].size() != 0 && packets[waiting[l][0].packet].discard)
       begin
-        void'(waiting[l].pop_front());
+        held_t dropped;
+        dropped = waiting[l].pop_front();
+        if (dropped.tail) begin
+          release_packet(dropped.packet);
+        end
       end
     end
   endtask
@@ -493,24 +688,33 @@ module tb_input_port_env
     seen_events[EventRecoverBlocked] += 32'(events.recover_blocked);
     seen_events[EventRecoverHops] += 32'(events.recover_hops);
     seen_events[EventEject] += 32'(events.eject);
+    seen_events[EventEjectTimeout] += 32'(events.eject_timeout);
+    seen_events[EventTruncate] += 32'(events.truncate);
   endtask
 
-  // Lookup pipeline partner
-  function automatic kz_route_t lookup_route(input route_kind_e kind, input lane_e lane);
+  // Lookup pipeline partner. An escape request with no binding and a recovery
+  // with no current bank are ejected, as the lookup unit does.
+  function automatic kz_route_t lookup_route(input route_kind_e kind, input lane_e lane,
+                                             input bit bound, input bit has_current);
     kz_route_t route;
     route = '0;
     if (forced_routes.size() != 0) begin
       return forced_routes.pop_front();
     end
     if (kind == RouteDetour) begin
-      route.ports = {6'(random_word()), 1'b0};
+      route.ports = {6'(random_word() | (1 << random_below(6))), 1'b0};
+      if (chance(empty_percent)) begin
+        route.ports = '0;
+      end
       route.lane = LaneAdaptive;
       route.discard = chance(discard_percent);
       return route;
     end
-    if (chance(eject_percent)) begin
+    if (chance(eject_percent) || (kind == RouteEscape && !bound) ||
+        (kind != RouteEscape && !has_current)) begin
       route.ports = 7'b000_0001;
       route.eject = 1'b1;
+      route.eject_cause = EjectLostPath;
       route.to_local = 1'b1;
     end else begin
       route.ports = {6'(random_word() | (1 << random_below(6))), 1'b0};
@@ -520,19 +724,39 @@ module tb_input_port_env
     route.lane  = (kind == RouteEscape) ? lane : LaneEscape;
     route.stamp = 1'b1;
     route.bank  = 1'(random_word());
+    route.bound = 1'(random_word());
     route.epoch = epoch_t'(random_word());
     return route;
   endfunction
 
+  // The request a waiting head must make
+  function automatic bit request_matches(input packet_t p, input kz_lookup_req_t req);
+    lookup_kind_e kind;
+    bit           escape;
+    kind = request_kind(p);
+    escape = p.lane != LaneAdaptive;
+    if (req.kind != kind || req.lane != p.lane || req.dest != p.dest) begin
+      return 1'b0;
+    end
+    if (kind == LookupEscape) begin
+      return req.phase == (escape && p.phase) && req.epoch == (escape ? p.epoch : '0) &&
+             req.bound == p.bound && (!p.bound || req.bank == p.bank);
+    end
+    return 1'b1;
+  endfunction
+
   task automatic serve_lookup(output logic gnt);
     int unsigned  id;
+    int           pick;
     bit           known;
+    bit           from_set;
     cause_e       cause;
-    lookup_kind_e expected_kind;
+    bit           has_current;
+    bit           current;
     packet_t      p;
     gnt = 1'b0;
     if (lookup_req.valid !== 1'b1) begin
-      if (recovery_valid ||
+      if (recovery_valid || retry_list.size() != 0 || reroute_set.size() != 0 ||
           (lookup_order.size() != 0 && packets[lookup_order[0]].arrival < cycle)) begin
         lookup_idle++;
         if (lookup_idle == LookupWaitCycles) begin
@@ -545,64 +769,112 @@ module tb_input_port_env
     end
     lookup_idle = 0;
     known = 1'b0;
+    from_set = 1'b0;
+    pick = -1;
     cause = CauseNone;
-    if (recovery_valid && lookup_req.kind == LookupRecover && lookup_req.lane == LaneAdaptive &&
-        lookup_req.dest == packets[recovery_packet].dest) begin
+    if (recovery_valid) begin
       id = recovery_packet;
-      known = 1'b1;
-      cause = CauseBlocked;
-    end else if (lookup_order.size() != 0) begin
-      id = lookup_order[0];
-      p = packets[id];
-      known = 1'b1;
-      case (p.kind)
-        RouteDetour: expected_kind = LookupDetour;
-        RouteHops: expected_kind = LookupRecover;
-        default: expected_kind = LookupEscape;
-      endcase
-      cause = (p.kind == RouteHops) ? CauseHops : CauseNone;
-      if (p.arrival >= cycle || lookup_req.kind != expected_kind || lookup_req.lane != p.lane ||
-          lookup_req.dest != p.dest || (expected_kind == LookupEscape &&
-          (lookup_req.phase != p.phase || lookup_req.epoch != p.epoch))) begin
-        fail($sformatf(
-             "lookup request %p, expected packet %0d kind %s lane %0d dest %h",
-             lookup_req,
-             id,
-             expected_kind.name(),
-             p.lane,
-             p.dest
-             ));
-        known = 1'b0;
+      if (lookup_req.kind == LookupRecover && lookup_req.lane == LaneAdaptive &&
+          lookup_req.dest == packets[id].dest) begin
+        known = 1'b1;
+        cause = CauseBlocked;
+      end
+    end else if (retry_list.size() != 0) begin
+      id = retry_list[0];
+      if (lookup_req.kind == LookupRecover && lookup_req.lane == LaneAdaptive &&
+          lookup_req.dest == packets[id].dest) begin
+        known = 1'b1;
+        cause = CauseBlocked;
       end
     end else begin
-      fail($sformatf("lookup request %p with no head waiting", lookup_req));
+      foreach (reroute_set[n]) begin
+        if (request_matches(packets[reroute_set[n]], lookup_req)) begin
+          pick = n;
+        end
+      end
+      if (pick >= 0) begin
+        id = reroute_set[pick];
+        known = 1'b1;
+        from_set = 1'b1;
+      end else if (lookup_order.size() != 0) begin
+        id = lookup_order[0];
+        known = packets[id].arrival < cycle && request_matches(packets[id], lookup_req);
+      end
+      if (known) begin
+        p = packets[id];
+        cause = (p.kind == RouteHops) ? CauseHops :
+            (p.kind == RouteStranded || p.kind == RouteBlocked) ? CauseBlocked : CauseNone;
+      end
     end
-    if (!known || !chance(lookup_percent)) begin
+    if (!known) begin
+      fail($sformatf("lookup request %p matches no waiting head (recovery %b, retries %0d)",
+                     lookup_req, recovery_valid, retry_list.size()));
       return;
     end
+    if (!chance(lookup_percent)) begin
+      return;
+    end
+    p = packets[id];
     gnt = 1'b1;
     answer.valid = 1'b1;
     answer.packet = id;
     answer.lane = lookup_req.lane;
     answer.cause = cause;
-    answer.route = lookup_route(packets[id].kind, lookup_req.lane);
-    if (cause == CauseBlocked) begin
+    answer.detour = lookup_req.kind == LookupDetour;
+    answer.escape_lane = lookup_req.kind == LookupEscape && p.lane == LaneAdaptive;
+    has_current = current_of(current);
+    if (lookup_req.kind == LookupRecover) begin
+      answer.bound = has_current;
+      answer.bank = has_current && current;
+      if (has_current) begin
+        expect_inc[current]++;
+      end
+    end else begin
+      answer.bound = p.bound;
+      answer.bank = p.bound && p.bank;
+    end
+    answer.route = lookup_route((lookup_req.kind == LookupEscape) ? RouteEscape :
+                                (lookup_req.kind == LookupDetour) ? RouteDetour : RouteHops,
+                                lookup_req.lane, lookup_req.bound, has_current);
+    if (cause == CauseBlocked && recovery_valid) begin
       recovery_valid = 1'b0;
+    end else if (retry_list.size() != 0) begin
+      void'(retry_list.pop_front());
+    end else if (from_set) begin
+      reroute_set.delete(pick);
     end else begin
       void'(lookup_order.pop_front());
     end
   endtask
 
-  // Answer for last cycle's grant, stored by the port in this cycle
+  // Answer for last cycle's grant, stored by the port in this cycle. A detour
+  // with no live port is not stored, and the head asks for recovery next.
   task automatic apply_answer();
-    packets[answer.packet].route  = answer.route;
-    packets[answer.packet].stored = 1'b1;
-    packets[answer.packet].lookup = 1'b1;
-    if (answer.route.discard) begin
-      packets[answer.packet].discard = 1'b1;
+    kz_route_t route;
+    int unsigned id;
+    id = answer.packet;
+    route = answer.route;
+    if (answer.detour && route.ports == '0 && !route.discard && !route.eject) begin
+      packets[id].kind = RouteBlocked;
+      retry_new = 1'b1;
+      retry_id = id;
+      return;
+    end
+    route.bound = answer.bound;
+    route.bank = answer.bank;
+    if (answer.escape_lane) begin
+      route.lane = LaneEscape;
+    end
+    packets[id].route  = route;
+    packets[id].stored = 1'b1;
+    packets[id].lookup = 1'b1;
+    packets[id].bound  = answer.bound;
+    packets[id].bank   = answer.bank;
+    if (route.discard) begin
+      packets[id].discard = 1'b1;
       expected_events[EventDeadDest]++;
     end
-    if (answer.route.eject) begin
+    if (route.eject) begin
       expected_events[EventEject]++;
     end
     if (answer.cause == CauseHops) begin
@@ -613,14 +885,38 @@ module tb_input_port_env
     end
   endtask
 
-  // Allocator partner
+  // The allocator hands a routed front head back for route compute
+  function automatic bit reroute_head(input int unsigned id);
+    packet_t trial;
+    trial = packets[id];
+    trial.rerouted = 1'b1;
+    trial = classified(trial);
+    if (!request_unique(trial)) begin
+      return 1'b0;
+    end
+    packets[id].rerouted = 1'b1;
+    packets[id].seen_routed = 1'b0;
+    packets[id].stored = 1'b0;
+    packets[id].discard = 1'b0;
+    packets[id].unrouted_cycles = 0;
+    classify(id);
+    reroute_count++;
+    return 1'b1;
+  endfunction
+
+  // Allocator partner. A head already recovered onto the escape lane is not
+  // recovered again.
   task automatic allocate(input kz_vc_front_t seen[NumLanes], output logic [NumLanes-1:0] grants,
-                          output logic [NumLanes-1:0] recovers);
+                          output logic [NumLanes-1:0] recovers,
+                          output logic [NumLanes-1:0] reroutes,
+                          output logic [NumLanes-1:0] timeouts);
     int unsigned eligible[$];
     int unsigned lane;
     int unsigned id;
     grants   = '0;
     recovers = '0;
+    reroutes = '0;
+    timeouts = '0;
     for (int unsigned l = 0; l < NumLanes; l++) begin
       if (grants_on[l] && seen[l].valid === 1'b1 && (!seen[l].head || seen[l].routed) &&
           waiting[l].size() != 0) begin
@@ -636,9 +932,8 @@ module tb_input_port_env
     end
     if (!grants[LaneAdaptive] && !recovery_valid && seen[LaneAdaptive].valid === 1'b1 &&
         seen[LaneAdaptive].head && seen[LaneAdaptive].routed && !seen[LaneAdaptive].route.to_local &&
-        waiting[LaneAdaptive].size() != 0 && chance(
-            recover_percent
-        )) begin
+        seen[LaneAdaptive].route.lane == LaneAdaptive && waiting[LaneAdaptive].size() != 0 &&
+        chance(recover_percent)) begin
       id = waiting[LaneAdaptive][0].packet;
       if (32'(packets[id].dest.z) != marker_z) begin
         recovers[LaneAdaptive] = 1'b1;
@@ -647,6 +942,36 @@ module tb_input_port_env
         packets[id].stored = 1'b0;
         recovery_valid = 1'b1;
         recovery_packet = id;
+      end
+    end
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      if (!grants[l] && !recovers[l] && seen[l].valid === 1'b1 && seen[l].head &&
+          seen[l].routed && waiting[l].size() != 0) begin
+        id = waiting[l][0].packet;
+        if ((force_reroute[l] || chance(reroute_percent)) && reroute_head(id)) begin
+          reroutes[l] = 1'b1;
+          force_reroute[l] = 1'b0;
+        end else if (l != LaneAdaptive && (force_timeout[l] || chance(timeout_percent))) begin
+          kz_route_t held;
+          held = packets[id].lookup ? packets[id].route : computed_route(packets[id]);
+          timeouts[l] = 1'b1;
+          timeout_count++;
+          packets[id].route.ports = 7'b000_0001;
+          packets[id].route.down = '0;
+          packets[id].route.discard = 1'b0;
+          packets[id].route.eject = 1'b1;
+          packets[id].route.eject_cause = EjectTimeout;
+          packets[id].route.to_local = 1'b1;
+          packets[id].route.stamp = 1'b0;
+          packets[id].route.epoch = '0;
+          packets[id].route.lane = held.lane;
+          packets[id].route.bound = held.bound;
+          packets[id].route.bank = held.bank;
+          packets[id].lookup = 1'b1;
+          packets[id].stored = 1'b1;
+          force_timeout[l] = 1'b0;
+          expected_events[EventEjectTimeout]++;
+        end
       end
     end
   endtask
@@ -683,6 +1008,80 @@ module tb_input_port_env
   endtask
 
   // Each cycle the partners check this cycle's outputs, then drive its inputs
+  // Planned bank changes, live links and a drop of the receive side take
+  // effect at the start of a partner cycle
+  task automatic apply_controls();
+    while (bank_plans.size() != 0 && bank_plans[0].at <= cycle) begin
+      bank_plan_t plan;
+      plan = bank_plans.pop_front();
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        bank[b] = plan.value[b];
+      end
+    end
+    link_live = live_next;
+    if (drop_request) begin
+      drop_request = 1'b0;
+      rx_live = 1'b0;
+      tx_live = 1'b0;
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        credits_up[l] = 0;
+      end
+      close_cycle = cycle + 1;
+    end
+  endtask
+
+  // A head written last cycle is bound now, from this cycle's bank state
+  task automatic bind_head();
+    bit which;
+    if (!bind_valid) begin
+      return;
+    end
+    bind_valid = 1'b0;
+    if (packets[bind_id].bindable && bank_of(packets[bind_id].epoch, which)) begin
+      packets[bind_id].bound = 1'b1;
+      packets[bind_id].bank = which;
+      expect_inc[which]++;
+      bound_heads++;
+    end
+  endtask
+
+  // The cycle after the drop every open packet gets its poisoned tail: the last
+  // buffered flit if it is still waiting, or a flit of its own
+  task automatic close_packets();
+    held_t tail;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      int unsigned id;
+      if (!open_valid[l]) begin
+        continue;
+      end
+      id = open_packet[l];
+      if (waiting[l].size() != 0) begin
+        if (waiting[l][$].packet != id || waiting[l][$].tail) begin
+          fail($sformatf("lane %0d: last waiting flit is not of open packet %0d", l, id));
+        end
+        waiting[l][$].tail = 1'b1;
+        waiting[l][$].poison = 1'b1;
+        marked_flits++;
+      end else begin
+        tail.packet = id;
+        tail.synth = 1'b1;
+        tail.head = 1'b0;
+        tail.tail = 1'b1;
+        tail.poison = 1'b1;
+        tail.data = '0;
+        waiting[l].push_back(tail);
+        synth_flits++;
+      end
+      packets[id].complete = 1'b1;
+      packets[id].truncated = 1'b1;
+      packets[id].tail_arrival = cycle;
+      open_valid[l] = 1'b0;
+      expected_events[EventTruncate]++;
+      truncate_flits++;
+    end
+  endtask
+
+  // Each cycle the partners check this cycle's outputs, then drive its inputs
   task automatic partners();
     kz_vc_front_t                  seen     [NumLanes];
     int unsigned                   occupancy[NumLanes];
@@ -690,11 +1089,23 @@ module tb_input_port_env
     kz_flit_t                      drive;
     logic           [NumLanes-1:0] grants;
     logic           [NumLanes-1:0] recovers;
+    logic           [NumLanes-1:0] reroutes;
+    logic           [NumLanes-1:0] timeouts;
     logic                          gnt;
     kz_lookup_rsp_t                response;
+    apply_controls();
+    #0.2;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      expect_inc[b] = 0;
+      expect_dec[b] = 0;
+    end
+    bind_head();
     for (int unsigned l = 0; l < NumLanes; l++) begin
       seen[l] = front[l];
-      occupancy[l] = waiting[l].size() + ((pending_valid && pending_lane == l) ? 1 : 0);
+      occupancy[l] = (pending_valid && pending_lane == l && !pending_flit.synth) ? 1 : 0;
+      for (int unsigned n = 0; n < waiting[l].size(); n++) begin
+        occupancy[l] += waiting[l][n].synth ? 0 : 1;
+      end
     end
     count_events();
     check_credits(occupancy);
@@ -711,12 +1122,21 @@ module tb_input_port_env
       answer.valid = 1'b0;
     end
     serve_lookup(gnt);
-    allocate(seen, grants, recovers);
+    if (retry_new) begin
+      retry_list.push_back(retry_id);
+      retry_new = 1'b0;
+    end
+    allocate(seen, grants, recovers, reroutes, timeouts);
+    if (cycle == close_cycle) begin
+      close_packets();
+    end
     send(occupancy, drive);
 
     flit = drive;
     grant = grants;
     recover = recovers;
+    reroute = reroutes;
+    timeout = timeouts;
     lookup_gnt = gnt;
     lookup_rsp = response;
     #1;
@@ -724,6 +1144,18 @@ module tb_input_port_env
       if (front[l] !== seen[l]) begin
         fail($sformatf("lane %0d front changed within the cycle", l));
       end
+    end
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      if (count.inc[b] !== DeltaWidth'(expect_inc[b]) ||
+          count.dec[b] !== DeltaWidth'(expect_dec[b])) begin
+        fail($sformatf("bank %0d count +%0d -%0d, expected +%0d -%0d", b, count.inc[b],
+                       count.dec[b], expect_inc[b], expect_dec[b]));
+      end
+      resident[b] += int'(count.inc[b]) - int'(count.dec[b]);
+      if (resident[b] < 0) begin
+        fail($sformatf("bank %0d resident count below zero", b));
+      end
+      dec_seen += 32'(count.dec[b]);
     end
     cycle++;
   endtask
@@ -754,7 +1186,8 @@ module tb_input_port_env
 
   function automatic bit busy();
     if (sending() || pending_valid || answer.valid || recovery_valid ||
-        lookup_order.size() != 0) begin
+        lookup_order.size() != 0 || retry_list.size() != 0 || reroute_set.size() != 0 ||
+        drop_request) begin
       return 1'b1;
     end
     for (int unsigned l = 0; l < NumLanes; l++) begin
@@ -792,6 +1225,8 @@ module tb_input_port_env
     grant_percent = 100;
     lookup_percent = 100;
     recover_percent = 0;
+    reroute_percent = 0;
+    timeout_percent = 0;
     send_percent = 100;
     for (int unsigned l = 0; l < NumLanes; l++) begin
       grants_on[l] = 1'b1;
@@ -801,7 +1236,15 @@ module tb_input_port_env
       n++;
     end
     if (busy()) begin
-      fail("port did not drain");
+      fail($sformatf("port did not drain: waiting %0d %0d %0d, lookups %0d, reroutes %0d, retries %0d",
+                     waiting[0].size(), waiting[1].size(), waiting[2].size(), lookup_order.size(),
+                     reroute_set.size(), retry_list.size()));
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        if (waiting[l].size() != 0) begin
+          $display("lane %0d front %p, model %p, packet %p", l, front[l], waiting[l][0],
+                   packets[waiting[l][0].packet]);
+        end
+      end
     end
     steps(20);
     if (tx_live) begin
@@ -826,15 +1269,25 @@ module tb_input_port_env
              "%s events %0d, expected %0d", kind.name(), seen_events[e], expected_events[e]));
       end
     end
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      if (resident[b] != 0) begin
+        fail($sformatf("bank %0d: %0d packets still counted after draining", b, resident[b]));
+      end
+    end
   endtask
 
   // Link state, as the link monitor moves it
   task automatic link_down();
-    rx_live = 1'b0;
-    tx_live = 1'b0;
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      credits_up[l] = 0;
+    if (rst_n !== 1'b1) begin
+      rx_live = 1'b0;
+      tx_live = 1'b0;
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        credits_up[l] = 0;
+      end
+      return;
     end
+    drop_request = 1'b1;
+    steps(3);
   endtask
 
   // With the allocator still granting, flits leave across the rise and only the
@@ -854,7 +1307,10 @@ module tb_input_port_env
     tx_live = 1'b1;
     steps(Cfg.AdaptiveDepth + 4);
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      occupancy[l] = waiting[l].size();
+      occupancy[l] = 0;
+      for (int unsigned n = 0; n < waiting[l].size(); n++) begin
+        occupancy[l] += waiting[l][n].synth ? 0 : 1;
+      end
       if (!keep_grants && credits_up[l] != lane_depth(l) - occupancy[l]) begin
         fail($sformatf(
              "lane %0d advertised %0d credits with %0d flits held", l, credits_up[l], occupancy[l]
@@ -896,9 +1352,25 @@ module tb_input_port_env
     packets.delete();
     lookup_order.delete();
     forced_routes.delete();
+    retry_list.delete();
+    reroute_set.delete();
+    bank_plans.delete();
     pending_valid  = 1'b0;
     answer.valid   = 1'b0;
     recovery_valid = 1'b0;
+    bind_valid     = 1'b0;
+    retry_new      = 1'b0;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      force_reroute[l] = 1'b0;
+      force_timeout[l] = 1'b0;
+    end
+    drop_request   = 1'b0;
+    close_cycle    = -1;
+    reroute        = '0;
+    timeout        = '0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      resident[b] = 0;
+    end
     // Pulses registered before the reset are lost with it
     for (int unsigned e = 0; e < NumEvents; e++) begin
       expected_events[e] = seen_events[e];
@@ -964,7 +1436,11 @@ module tb_input_port_env
       id = next_packet;
       queue_packet(lane_e'(l), 1, far, 0, 1, 4'd5, 0);
       drain();
-      expect_timing(id, 3, "escape lookup");
+      if (l == LaneControl && !LocalPort && !Cfg.ControlRelay) begin
+        expect_timing(id, 2, "control head for the mailbox");
+      end else begin
+        expect_timing(id, 3, "escape lookup");
+      end
     end
 
     region = 1'b1;
@@ -1000,8 +1476,10 @@ module tb_input_port_env
     expect_stream(40, "one-flit minimal packets");
 
     out_log.delete();
+    // The first head needs a lookup, or the second, routed a cycle later than a
+    // head for this node, would leave a gap behind it
     for (int unsigned n = 0; n < 40; n++) begin
-      queue_packet(LaneEscape, 1, random_node(20), 0, 0, 0, 0);
+      queue_packet(LaneEscape, 1, random_node((n == 0) ? 0 : 20), 0, 0, 0, 0);
     end
     drain();
     expect_stream(40, "one-flit escape packets");
@@ -1097,6 +1575,9 @@ module tb_input_port_env
     drain();
 
     // Detour lookup answering dead, on the adaptive lane
+    if (!Cfg.DetourTable) begin
+      return;
+    end
     region = 1'b1;
     route.lane = LaneAdaptive;
     route.stamp = 1'b0;
@@ -1115,7 +1596,9 @@ module tb_input_port_env
     configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
     set_policy(100, 100, 100);
 
-    // Minimal head taken for recovery twice before it may leave
+    // Minimal head taken for recovery, then handed back for route compute,
+    // which reads the bank it was counted in
+    set_banks(bank_value(BankCurrent, 4'd0), bank_value(BankFree, 4'd0), 0);
     grants_on[LaneAdaptive] = 1'b0;
     id = next_packet;
     queue_packet(LaneAdaptive, 3, far, 0, 0, 0, 0);
@@ -1129,14 +1612,16 @@ module tb_input_port_env
     steps(1);
     recover_percent = 0;
     steps(4);
-    recover_percent = 100;
-    steps(1);
-    recover_percent = 0;
-    steps(4);
+    set_banks(bank_value(BankDraining, 4'd0), bank_value(BankCurrent, 4'd1), 0);
+    force_reroute[LaneAdaptive] = 1'b1;
+    steps(6);
     grants_on[LaneAdaptive] = 1'b1;
     drain();
+    if (!packets[id].bound || packets[id].bank != 1'b0) begin
+      fail("recovered head lost its bank when routed again");
+    end
     if (packets[id].route.lane != LaneEscape) begin
-      fail("recovered head did not take the escape lane");
+      fail($sformatf("recovered head did not take the escape lane: %p", packets[id]));
     end
 
     // Recovery answered with a dead destination
@@ -1254,6 +1739,8 @@ module tb_input_port_env
   task automatic test_gapped_packets();
     node_t       far;
     int unsigned id;
+    discard_percent = 0;
+    eject_percent = 0;
     far = '{z: 4'd0, y: 4'd3, x: 4'd1};
     configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
     set_policy(100, 100, 100);
@@ -1298,10 +1785,15 @@ module tb_input_port_env
         hops   = node_cfg.hop_budget + hops_t'(random_below(3));
         dest.z = 4'(marker_z);
       end
+      if (lane == LaneControl) begin
+        queue_control(dest, chance(neighbour_percent), port_index_t'(random_word()),
+                      epoch_t'(random_below(4)), chance(20) ? random_below(4) : 0);
+        length = 0;
+      end
       for (int unsigned f = 0; f < length; f++) begin
         queue_flit(lane, f == 0, f == length - 1, (f == 0) ? head_data(
-                   dest, hops, 1'(random_word()), epoch_t'(random_word())) : random_data(), 1'b0,
-                   chance(20) ? random_below(4) : 0);
+                   dest, hops, 1'(random_word()), epoch_t'(random_below(4))) : random_data(),
+                   1'b0, chance(20) ? random_below(4) : 0);
         if (f == 0 && length > 1 && chance(error_percent)) begin
           queue_flit(lane, 1'b1, chance(50), head_data(dest, 0, 0, 0), 1'b0, 0);
         end
@@ -1343,6 +1835,538 @@ module tb_input_port_env
     drain();
   endtask
 
+
+  // Bank state for a planned change
+  function automatic kz_bank_t bank_value(input bank_state_e state, input epoch_t epoch);
+    kz_bank_t value;
+    value.state = state;
+    value.epoch = epoch;
+    value.region = 1'b0;
+    return value;
+  endfunction
+
+  // Bank state from the partner cycle numbered at, or the next one when at is past
+  task automatic set_banks(input kz_bank_t bank0, input kz_bank_t bank1, input longint at);
+    bank_plan_t plan;
+    plan.at = (at < cycle) ? cycle : at;
+    plan.value[0] = bank0;
+    plan.value[1] = bank1;
+    bank_plans.push_back(plan);
+  endtask
+
+  task automatic grants_all(input bit on);
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      grants_on[l] = on;
+    end
+  endtask
+
+  // Live links change only while no head waits for route compute, so the model
+  // knows the links each head is routed with
+  task automatic set_links(input net_mask_t mask);
+    int unsigned send_was;
+    int unsigned reroute_was;
+    int unsigned n;
+    send_was = send_percent;
+    reroute_was = reroute_percent;
+    send_percent = 0;
+    reroute_percent = 0;
+    n = 0;
+    while ((lookup_order.size() != 0 || reroute_set.size() != 0 || retry_list.size() != 0 ||
+            recovery_valid || answer.valid) && n < DrainCycles) begin
+      steps(1);
+      n++;
+    end
+    steps(4);
+    live_next = mask;
+    steps(1);
+    send_percent = send_was;
+    reroute_percent = reroute_was;
+  endtask
+
+  // A packet cut by a drop: the head and count - 1 body flits now, the rest
+  // (refused as framing errors) after the link returns
+  task automatic queue_open(input lane_e lane, input int unsigned count, input node_t dest,
+                            input epoch_t epoch);
+    for (int unsigned n = 0; n < count; n++) begin
+      queue_flit(lane, n == 0, 1'b0, (n == 0) ? head_data(dest, 0, 0, epoch) : random_data(),
+                 1'b0, 0);
+    end
+  endtask
+
+  task automatic queue_rest(input lane_e lane, input int unsigned count);
+    for (int unsigned n = 0; n < count; n++) begin
+      queue_flit(lane, 1'b0, n == count - 1, random_data(), 1'b0, 0);
+    end
+  endtask
+
+  // Drop with the open packet's flits held, or already gone, or leaving as the
+  // drop lands
+  task automatic test_truncate();
+    node_t       far;
+    int unsigned marked_was;
+    int unsigned synth_was;
+    far = '{z: 4'd2, y: 4'd0, x: 4'd1};
+    configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
+    set_policy(100, 100, 100);
+    set_banks(bank_value(BankCurrent, 4'd0), bank_value(BankFree, 4'd0), 0);
+
+    // Each lane and cut position, flits held
+    marked_was = marked_flits;
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      for (int unsigned count = 1; count <= ((l == LaneControl) ? 1 : 5); count++) begin
+        grants_all(1'b0);
+        queue_open(lane_e'(l), count, far, 0);
+        send_all(50);
+        steps(3);
+        link_down();
+        steps(2);
+        grants_all(1'b1);
+        link_up(1'b1);
+        queue_rest(lane_e'(l), 2);
+        queue_packet(lane_e'(l), (l == LaneControl) ? 1 : 2, far, 0, 0, 0, 0);
+        drain();
+      end
+    end
+    if (marked_flits - marked_was != 11) begin
+      fail($sformatf("%0d held flits marked as tails, expected 11", marked_flits - marked_was));
+    end
+
+    // Every flit already gone: the tail has no slot and follows on the lane. The
+    // local port shows nothing before its tail, so it is covered with the
+    // full-lane case below.
+    if (!LocalPort) begin
+      synth_was = synth_flits;
+      for (int unsigned l = 0; l < NumLanes - 1; l++) begin
+        for (int unsigned count = 1; count <= 3; count++) begin
+          queue_open(lane_e'(l), count, far, 0);
+          send_all(50);
+          steps(8);
+          grants_all(1'b0);
+          link_down();
+          steps(3);
+          grants_all(1'b1);
+          link_up(1'b1);
+          drain();
+        end
+      end
+      if (synth_flits - synth_was != 6) begin
+        fail($sformatf("%0d tails synthesized, expected 6", synth_flits - synth_was));
+      end
+
+      // A second drop while the first synthesized tail still waits: the next
+      // packet's last flit is marked behind it
+      marked_was = marked_flits;
+      for (int unsigned l = 0; l < NumLanes - 1; l++) begin
+        queue_open(lane_e'(l), 2, far, 0);
+        send_all(50);
+        steps(8);
+        grants_all(1'b0);
+        link_down();
+        steps(3);
+        link_up(1'b1);
+        queue_open(lane_e'(l), 3, far, 0);
+        send_all(50);
+        steps(3);
+        link_down();
+        steps(3);
+        grants_all(1'b1);
+        link_up(1'b1);
+        drain();
+      end
+      if (marked_flits - marked_was != 2) begin
+        fail($sformatf("%0d flits marked behind a synthesized tail, expected 2",
+                       marked_flits - marked_was));
+      end
+    end
+
+    // Only the head, still waiting for its lookup
+    lookup_percent = 0;
+    queue_open(LaneEscape, 1, far, 0);
+    send_all(20);
+    steps(2);
+    link_down();
+    steps(3);
+    lookup_percent = 100;
+    link_up(1'b1);
+    queue_rest(LaneEscape, 1);
+    drain();
+
+    // Full lanes
+    grants_all(1'b0);
+    queue_packet(LaneAdaptive, 7, far, 0, 0, 0, 0);
+    queue_open(LaneAdaptive, Cfg.AdaptiveDepth - 7, far, 0);
+    queue_packet(LaneEscape, 3, far, 0, 0, 0, 0);
+    queue_open(LaneEscape, Cfg.EscapeDepth - 3, far, 0);
+    queue_open(LaneControl, 1, far, 0);
+    send_all(100);
+    steps(3);
+    link_down();
+    steps(3);
+    grants_all(1'b1);
+    link_up(1'b1);
+    drain();
+
+    // Three lanes closed in one cycle, with the allocator granting at random
+    for (int unsigned n = 0; n < 40; n++) begin
+      grant_percent = 20 + random_below(80);
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        queue_open(lane_e'(l), (l == LaneControl) ? 1 : 1 + random_below(6), random_node(20),
+                   0);
+      end
+      send_all(100);
+      steps(random_below(6));
+      link_down();
+      steps(random_below(4));
+      link_up(1'b1);
+      if (chance(50)) begin
+        queue_rest(lane_e'(random_below(NumLanes)), 1 + random_below(2));
+      end
+      drain();
+    end
+  endtask
+
+  // Binding against the bank state of the cycle after the write
+  task automatic bind_one(input lane_e lane, input epoch_t epoch, input longint offset,
+                          input kz_bank_t bank0, input kz_bank_t bank1,
+                          input bit expect_bound);
+    int unsigned id;
+    longint      written;
+    id = next_packet;
+    written = cycle;
+    queue_packet(lane, 1, '{z: 4'd3, y: 4'd1, x: 4'd0}, 0, 0, epoch, 0);
+    set_banks(bank0, bank1, written + offset);
+    drain();
+    if (packets[id].arrival != written) begin
+      fail($sformatf("binding head written in %0d, planned for %0d", packets[id].arrival, written));
+    end
+    if (packets[id].bound != expect_bound) begin
+      fail($sformatf("head of epoch %0d with a change %0d cycles after its write: bound %b",
+                     epoch, offset, packets[id].bound));
+    end
+  endtask
+
+  task automatic test_binding();
+    node_t       far;
+    far = '{z: 4'd3, y: 4'd1, x: 4'd0};
+    configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
+    set_policy(100, 100, 100);
+
+    // Each bank state, escape and control
+    set_banks(bank_value(BankCurrent, 4'd3), bank_value(BankFree, 4'd0), 0);
+    steps(1);
+    for (int unsigned n = 0; n < 4; n++) begin
+      queue_packet(LaneEscape, 2, far, 0, 0, 4'd3, 0);
+      queue_packet(LaneEscape, 1, far, 0, 1, 4'd4, 0);
+      queue_control(far, 1'b0, 3'd0, 4'd3, 0);
+      queue_control(far, 1'b0, 3'd0, 4'd4, 0);
+    end
+    drain();
+    set_banks(bank_value(BankCurrent, 4'd3), bank_value(BankLoaded, 4'd4), 0);
+    for (int unsigned n = 0; n < 4; n++) begin
+      queue_packet(LaneEscape, 3, far, 0, 0, 4'd3 + 4'(n % 2), 0);
+      queue_control(far, 1'b0, 3'd0, 4'd4, 0);
+    end
+    drain();
+    set_banks(bank_value(BankDraining, 4'd3), bank_value(BankCurrent, 4'd4), 0);
+    for (int unsigned n = 0; n < 4; n++) begin
+      queue_packet(LaneEscape, 2, far, 0, 0, 4'd3 + 4'(n % 3), 0);
+      queue_control(far, 1'b0, 3'd0, 4'd3, 0);
+    end
+    drain();
+
+    // Two live banks with one epoch, which the arm rule forbids: the current one
+    set_banks(bank_value(BankLoaded, 4'd9), bank_value(BankCurrent, 4'd9), 0);
+    queue_packet(LaneEscape, 1, far, 0, 0, 4'd9, 0);
+    drain();
+
+    // A retire or an arm landing the cycle before the binding, in it and after it
+    for (int unsigned offset = 0; offset <= 2; offset++) begin
+      set_banks(bank_value(BankDraining, 4'd3), bank_value(BankCurrent, 4'd4), 0);
+      steps(2);
+      bind_one(LaneEscape, 4'd3, offset, bank_value(BankFree, 4'd3),
+               bank_value(BankCurrent, 4'd4), offset == 2);
+      bind_one(LaneControl, 4'd5, offset, bank_value(BankLoaded, 4'd5),
+               bank_value(BankCurrent, 4'd4), offset != 2);
+    end
+
+    // A head that matched no bank stays unbound when its epoch is armed while it
+    // waits for its lookup
+    set_banks(bank_value(BankFree, 4'd0), bank_value(BankCurrent, 4'd4), 0);
+    lookup_percent = 0;
+    queue_packet(LaneEscape, 1, far, 0, 0, 4'd5, 0);
+    send_all(10);
+    steps(2);
+    set_banks(bank_value(BankLoaded, 4'd5), bank_value(BankCurrent, 4'd4), 0);
+    steps(4);
+    drain();
+
+    // Recovery is counted in the current bank at the grant, and not at all
+    // without one
+    set_banks(bank_value(BankFree, 4'd0), bank_value(BankCurrent, 4'd4), 0);
+    for (int unsigned with_bank = 0; with_bank <= 1; with_bank++) begin
+      if (with_bank == 0) begin
+        set_banks(bank_value(BankLoaded, 4'd5), bank_value(BankFree, 4'd4), 0);
+      end else begin
+        set_banks(bank_value(BankCurrent, 4'd5), bank_value(BankFree, 4'd4), 0);
+      end
+      grants_on[LaneAdaptive] = 1'b0;
+      queue_packet(LaneAdaptive, 3, '{z: 4'd2, y: 4'd1, x: 4'd0}, 0, 0, 0, 0);
+      send_all(20);
+      steps(3);
+      recover_percent = 100;
+      steps(1);
+      recover_percent = 0;
+      steps(4);
+      grants_on[LaneAdaptive] = 1'b1;
+      configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 6, 1'b0);
+      queue_packet(LaneAdaptive, 2, '{z: 4'(marker_z), y: 4'd1, x: 4'd0}, 9, 0, 0, 0);
+      drain();
+      configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
+    end
+
+    // Random traffic across bank changes
+    for (int unsigned n = 0; n < 30; n++) begin
+      grant_percent = 30 + random_below(70);
+      lookup_percent = 30 + random_below(70);
+      recover_percent = random_below(5);
+      for (int unsigned k = 0; k < 6; k++) begin
+        queue_packet(LaneEscape, 1 + random_below(3), random_node(10), 0, 1'(random_word()),
+                     epoch_t'(random_below(4)), random_below(3));
+        queue_control(random_node(10), 1'b0, 3'd0, epoch_t'(random_below(4)), random_below(3));
+        queue_packet(LaneAdaptive, 1 + random_below(3), random_node(10), 0, 0, 0, 0);
+      end
+      for (int unsigned k = 0; k < 4; k++) begin
+        set_banks(bank_value(bank_state_e'(random_below(4)), epoch_t'(random_below(4))),
+                  bank_value(bank_state_e'(random_below(4)), epoch_t'(random_below(4))),
+                  cycle + longint'(random_below(12)));
+      end
+      send_all(400);
+      drain();
+    end
+  endtask
+
+  // Heads handed back by the allocator route again with the links of now
+  task automatic test_reroute();
+    node_t       one_way;
+    node_t       two_ways;
+    int unsigned id;
+    one_way = '{z: 4'd1, y: 4'd2, x: 4'd0};
+    two_ways = '{z: 4'd1, y: 4'd0, x: 4'd1};
+    configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
+    set_policy(100, 100, 100);
+    set_banks(bank_value(BankCurrent, 4'd2), bank_value(BankFree, 4'd0), 0);
+
+    // Minimal head: the same route, then without one of its ports, then none
+    grants_all(1'b0);
+    id = next_packet;
+    queue_packet(LaneAdaptive, 3, two_ways, 0, 0, 0, 0);
+    send_all(20);
+    steps(4);
+    force_reroute[LaneAdaptive] = 1'b1;
+    steps(5);
+    set_links(6'b111_110);
+    force_reroute[LaneAdaptive] = 1'b1;
+    steps(5);
+    set_links(6'b110_000);
+    force_reroute[LaneAdaptive] = 1'b1;
+    steps(8);
+    if (packets[id].kind != RouteStranded) begin
+      fail("head with no live minimal port was not recovered");
+    end
+    force_reroute[LaneAdaptive] = 1'b1;
+    steps(8);
+    grants_all(1'b1);
+    drain();
+    set_links('1);
+
+    // Escape and control heads read their bound bank again after a commit
+    grants_all(1'b0);
+    queue_packet(LaneEscape, 2, one_way, 0, 1, 4'd2, 0);
+    queue_control(one_way, 1'b0, 3'd0, 4'd2, 0);
+    send_all(20);
+    steps(4);
+    set_banks(bank_value(BankDraining, 4'd2), bank_value(BankCurrent, 4'd3), 0);
+    force_reroute[LaneEscape] = 1'b1;
+    force_reroute[LaneControl] = 1'b1;
+    steps(8);
+    force_reroute[LaneEscape] = 1'b1;
+    steps(8);
+    grants_all(1'b1);
+    drain();
+
+    // Random reroutes
+    set_banks(bank_value(BankCurrent, 4'd2), bank_value(BankLoaded, 4'd3), 0);
+    for (int unsigned n = 0; n < 20; n++) begin
+      grant_percent = 20 + random_below(60);
+      lookup_percent = 40 + random_below(60);
+      reroute_percent = 5 + random_below(20);
+      random_traffic(20, 0);
+      send_all(1000);
+      reroute_percent = 0;
+      drain();
+    end
+  endtask
+
+  task automatic test_timeout();
+    node_t far;
+    far = '{z: 4'd0, y: 4'd3, x: 4'd2};
+    configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
+    set_policy(100, 100, 100);
+    set_banks(bank_value(BankCurrent, 4'd1), bank_value(BankDraining, 4'd0), 0);
+
+    // Bound and unbound heads on both lanes
+    for (int unsigned n = 0; n < 2; n++) begin
+      grants_all(1'b0);
+      queue_packet(LaneEscape, 4, far, 0, 0, epoch_t'(n * 7), 0);
+      queue_control(far, 1'b0, 3'd0, epoch_t'(n * 7), 0);
+      send_all(20);
+      steps(5);
+      force_timeout[LaneEscape] = 1'b1;
+      steps(1);
+      force_timeout[LaneControl] = 1'b1;
+      steps(3);
+      grants_all(1'b1);
+      drain();
+    end
+
+    // Both lanes in one cycle, and random timeouts
+    grants_all(1'b0);
+    queue_packet(LaneEscape, 2, far, 0, 0, 4'd1, 0);
+    queue_control(far, 1'b0, 3'd0, 4'd0, 0);
+    send_all(20);
+    steps(5);
+    force_timeout[LaneEscape] = 1'b1;
+    force_timeout[LaneControl] = 1'b1;
+    steps(3);
+    grants_all(1'b1);
+    drain();
+    for (int unsigned n = 0; n < 10; n++) begin
+      grant_percent = 20 + random_below(60);
+      timeout_percent = 2 + random_below(15);
+      random_traffic(30, 0);
+      send_all(1000);
+      drain();
+    end
+  endtask
+
+  // Route compute over live links, and detour answers with no live port
+  task automatic test_dead_outputs();
+    node_t       target;
+    kz_route_t   empty;
+    configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
+    set_policy(100, 100, 100);
+    set_banks(bank_value(BankCurrent, 4'd6), bank_value(BankFree, 4'd0), 0);
+    for (int unsigned n = 0; n < 24; n++) begin
+      set_links(6'(random_word()));
+      for (int unsigned k = 0; k < 8; k++) begin
+        target = random_node(5);
+        queue_packet(LaneAdaptive, 1 + random_below(3), target, 0, 0, 0, 0);
+      end
+      drain();
+    end
+    set_links('1);
+
+    // Empty detour answers, one and two in a row, and while recovering
+    if (!Cfg.DetourTable) begin
+      return;
+    end
+    region = 1'b1;
+    empty = '0;
+    empty.lane = LaneAdaptive;
+    forced_routes.push_back(empty);
+    queue_packet(LaneAdaptive, 2, '{z: 4'd0, y: 4'd0, x: 4'd1}, 0, 0, 0, 0);
+    drain();
+    forced_routes.push_back(empty);
+    forced_routes.push_back(empty);
+    queue_packet(LaneAdaptive, 1, '{z: 4'd0, y: 4'd0, x: 4'd1}, 0, 0, 0, 0);
+    queue_packet(LaneAdaptive, 1, '{z: 4'd0, y: 4'd1, x: 4'd1}, 0, 0, 0, 0);
+    queue_packet(LaneAdaptive, 1, '{z: 4'd0, y: 4'd2, x: 4'd1}, 0, 0, 0, 0);
+    drain();
+    empty_percent = 20;
+    for (int unsigned n = 0; n < 6; n++) begin
+      lookup_percent = 50 + random_below(50);
+      for (int unsigned k = 0; k < 10; k++) begin
+        queue_packet(LaneAdaptive, 1 + random_below(2), random_node(0), 0, 0, 0, 0);
+      end
+      send_all(400);
+      drain();
+    end
+    empty_percent = 0;
+    region = 1'b0;
+  endtask
+
+  // Control-lane heads: to this node, to the mailbox, to a neighbour, or relayed
+  task automatic test_control();
+    node_t far;
+    far = '{z: 4'd2, y: 4'd3, x: 4'd0};
+    configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
+    set_policy(100, 100, 100);
+    set_banks(bank_value(BankCurrent, 4'd8), bank_value(BankFree, 4'd0), 0);
+    for (int unsigned port = 0; port < 8; port++) begin
+      queue_control(far, 1'b1, port_index_t'(port), 4'd8, 0);
+      queue_control(node_cfg.self, 1'b1, port_index_t'(port), 4'd8, 0);
+    end
+    queue_control(far, 1'b0, 3'd2, 4'd8, 0);
+    queue_control(far, 1'b0, 3'd2, 4'd7, 0);
+    queue_control(node_cfg.self, 1'b0, 3'd0, 4'd8, 0);
+    drain();
+    for (int unsigned n = 0; n < 12; n++) begin
+      set_links(6'(random_word()));
+      for (int unsigned k = 0; k < 6; k++) begin
+        queue_control(random_node(20), 1'(random_word()), port_index_t'(random_word()),
+                      epoch_t'(8 + random_below(2)), random_below(3));
+      end
+      drain();
+    end
+    set_links('1);
+  endtask
+
+  // Random traffic with drops, bank changes, dead links, reroutes and timeouts
+  task automatic test_random_faults(input int unsigned seed, input int unsigned rounds);
+    node_t       self;
+    int unsigned kx;
+    int unsigned ky;
+    int unsigned kz;
+    rng  = seed;
+    kx   = 2 + random_below(6);
+    ky   = 1 + random_below(6);
+    kz   = 2 + random_below(6);
+    self = '{z: 4'(random_below(kz - 1)), y: 4'(random_below(ky)), x: 4'(random_below(kx))};
+    configure(self, kx, ky, kz, chance(50) ? 0 : 6, chance(30));
+    discard_percent = 5;
+    eject_percent = 5;
+    empty_percent = 5;
+    neighbour_percent = 30;
+    for (int unsigned round = 0; round < rounds; round++) begin
+      grant_percent = 30 + random_below(71);
+      lookup_percent = 30 + random_below(71);
+      send_percent = 50 + random_below(51);
+      recover_percent = random_below(6);
+      reroute_percent = random_below(6);
+      timeout_percent = random_below(6);
+      grants_all(1'b1);
+      if (chance(30)) begin
+        set_links(6'(random_word() | random_word()));
+      end
+      set_banks(bank_value(bank_state_e'(random_below(4)), epoch_t'(random_below(3))),
+                bank_value(bank_state_e'(random_below(4)), epoch_t'(random_below(3))),
+                cycle + longint'(random_below(40)));
+      random_traffic(25, 2);
+      for (int unsigned n = 0; n < 60 + random_below(60) && sending(); n++) begin
+        steps(1);
+      end
+      if (chance(50)) begin
+        link_down();
+        steps(random_below(5));
+        link_up(1'b1);
+      end
+      send_all(3000);
+      drain();
+    end
+    neighbour_percent = 0;
+    empty_percent = 0;
+  endtask
+
   task automatic test_reset_in_traffic();
     rng = 32'h5eed_0005;
     configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 8, 1'b0);
@@ -1372,6 +2396,23 @@ module tb_input_port_env
     recover_percent = 0;
     discard_percent = 0;
     eject_percent   = 0;
+    reroute_percent = 0;
+    timeout_percent = 0;
+    neighbour_percent = 0;
+    empty_percent = 0;
+    retry_new = 1'b0;
+    reroute_count = 0;
+    timeout_count = 0;
+    truncate_flits = 0;
+    synth_flits = 0;
+    marked_flits = 0;
+    bound_heads = 0;
+    dec_seen = 0;
+    for (int unsigned b = 0; b < NumBanks; b++) begin
+      bank[b] = '{state: BankFree, epoch: '0, region: 1'b0};
+    end
+    link_live = '1;
+    live_next = '1;
     set_policy(100, 100, 100);
     configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
     reset_port();
@@ -1389,6 +2430,18 @@ module tb_input_port_env
     end
     test_reset_in_traffic();
     test_gapped_packets();
+    test_truncate();
+    test_binding();
+    test_reroute();
+    test_timeout();
+    test_dead_outputs();
+    test_control();
+    for (int unsigned s = 1; s <= 6; s++) begin
+      test_random_faults(32'h00c0_ffee * s + PortIndex, 8);
+    end
+    $display("port %0d: %0d poisoned tails (%0d marked, %0d synthesized), %0d reroutes, %0d timeouts, %0d heads bound, %0d bound tails left",
+             PortIndex, truncate_flits, marked_flits, synth_flits, reroute_count, timeout_count,
+             bound_heads, dec_seen);
 
     $display("port %0d: %0d cycles, %0d packets, events %p, %0d errors", PortIndex, cycle,
              next_packet, seen_events, errors);
