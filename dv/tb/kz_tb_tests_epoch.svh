@@ -60,6 +60,13 @@ class kz_tb_epoch_monitor;
     this.env = env;
     sb = env.scoreboard;
     topo = env.topo;
+    foreach (topo.nodes[i]) begin
+      lost_path_at[topo.nodes[i]] = 0;
+      timeouts_at[topo.nodes[i]] = 0;
+      reinjects_at[topo.nodes[i]] = 0;
+      reinject_sent_at[topo.nodes[i]] = 0;
+      control_ejected_at[topo.nodes[i]] = 0;
+    end
   endfunction
 
   function void error(string text);
@@ -658,7 +665,7 @@ class kz_tb_tests_epoch extends kz_tb_tests;
       timeout_total += timeout;
       if (dead != (scoreboard.dead_drops_at.exists(node) ? scoreboard.dead_drops_at[node] : 0))
         kz_tb_pkg::tb_error($sformatf("node %03h: DEAD_DEST %0d, %0d seen", node, dead,
-                                      scoreboard.dead_drops_at[node]));
+                                      scoreboard.dead_drops_at.exists(node) ? scoreboard.dead_drops_at[node] : 0));
       if (bad != 0) kz_tb_pkg::tb_error($sformatf("node %03h: BAD_INJECT %0d", node, bad));
       if (eject != monitor.lost_path_at[node])
         kz_tb_pkg::tb_error($sformatf("node %03h: EJECT %0d, %0d lost-path ejections seen", node,

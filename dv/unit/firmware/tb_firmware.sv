@@ -5,8 +5,30 @@ package tb_firmware_pkg;
   `include "kz_firmware.svh"
   `include "kz_route_model.svh"
 
+  // Order of the bank commands and drain reads over all routers
+  class fake_log;
+    string entries[$];
+  endclass
+
   // Register block of one router, as the interface description gives it
   class fake_regs extends kz_apb_port;
+    fake_log log;
+    int id;
+    bit [31:0] fault_report_reg;
+    bit [5:0] throttle_reg;
+    bit [2:0] irq_enable_reg;
+
+    // Drain status per bank: resident counts served to successive reads, then zero
+    int resident_script[2][$];
+    bit [23:0] events[2];
+    int drain_reads;
+
+    // Mailbox: flits waiting in RX, and messages sent from TX
+    bit [127:0] rx[$];
+    bit [31:0] tx_data[3];
+    bit [31:0] tx_sent[$];
+    bit [79:0] tx_payload[$];
+
     bit [11:0] node_reg;
     bit [31:0] radix_reg = 32'h0010_1010;
     bit [11:0] threshold_reg = 12'd128;
@@ -23,9 +45,24 @@ package tb_firmware_pkg;
     bit [6:0] bitmap_index;
     int writes;
 
-    function new();
+    function new(fake_log log = null, int id = 0);
+      this.log = log;
+      this.id = id;
       state[0] = kz_pkg::BankFree;
       state[1] = kz_pkg::BankFree;
+    endfunction
+
+    function void note(string text);
+      if (log != null) log.entries.push_back($sformatf("%0d %s", id, text));
+    endfunction
+
+    // A reset: banks free, registers back to their reset values
+    function void reset();
+      state[0] = kz_pkg::BankFree;
+      state[1] = kz_pkg::BankFree;
+      enable_reg = 0;
+      events[0] = 0;
+      events[1] = 0;
     endfunction
 
     function bit [17:0] stored(int bank, int index);
@@ -39,6 +76,23 @@ package tb_firmware_pkg;
       slverr = 0;
       case (addr)
         kz_pkg::RegCtrl: enable_reg = data[0];
+        kz_pkg::RegFaultReport: fault_report_reg = data;
+        kz_pkg::RegThrottleGap: throttle_reg = data[5:0];
+        kz_pkg::RegIrqEnable: irq_enable_reg = data[2:0];
+        kz_pkg::RegMboxTxData0: tx_data[0] = data;
+        kz_pkg::RegMboxTxData1: tx_data[1] = data;
+        kz_pkg::RegMboxTxData2: tx_data[2] = data;
+        kz_pkg::RegMboxTxCmd: begin
+          if (!enable_reg || (data[16] && (data[14:12] < 1 || data[14:12] > 6))) slverr = 1;
+          else begin
+            tx_sent.push_back(data);
+            tx_payload.push_back({tx_data[2][15:0], tx_data[1], tx_data[0]});
+          end
+        end
+        kz_pkg::RegMboxRxPop: begin
+          if (rx.size() == 0) slverr = 1;
+          else void'(rx.pop_front());
+        end
         kz_pkg::RegNode: node_reg = data[11:0];
         kz_pkg::RegRadix: begin
           for (int field = 0; field < 3; field++)
@@ -76,6 +130,20 @@ package tb_firmware_pkg;
         kz_pkg::RegId: data = kz_pkg::KzIdValue;
         kz_pkg::RegTableData: data = 32'(stored(table_bank, table_index));
         kz_pkg::RegBitmapData: data = bitmap[bitmap_index];
+        kz_pkg::RegCtrl: data = 32'(enable_reg);
+        kz_pkg::RegBankStatus:
+          data = {7'b0, region[1], epoch[1], 2'b0, state[1], 7'b0, region[0], epoch[0], 2'b0, state[0]};
+        kz_pkg::RegDrain0, kz_pkg::RegDrain1: begin
+          int bank = addr == kz_pkg::RegDrain1;
+          int resident = resident_script[bank].size() > 0 ? resident_script[bank].pop_front() : 0;
+          drain_reads++;
+          note($sformatf("drain %0d", bank));
+          data = {events[bank], 8'(resident)};
+        end
+        kz_pkg::RegMboxStatus: data = {15'b0, rx.size() > 0, 4'b0, 4'(rx.size()), 8'b0};
+        kz_pkg::RegMboxRxData0, kz_pkg::RegMboxRxData1, kz_pkg::RegMboxRxData2,
+        kz_pkg::RegMboxRxData3:
+          if (rx.size() > 0) data = rx[0][32*((addr - kz_pkg::RegMboxRxData0) / 4)+:32];
         default: slverr = 1;
       endcase
     endtask
@@ -85,7 +153,10 @@ package tb_firmware_pkg;
       slverr = 0;
       case (data[1:0])
         kz_pkg::BankCmdArm: begin
-          if (state[bank] != kz_pkg::BankFree) slverr = 1;
+          note("arm");
+          if (!enable_reg || state[bank] != kz_pkg::BankFree ||
+              (state[bank^1] != kz_pkg::BankFree && epoch[bank^1] == data[11:8]))
+            slverr = 1;
           else begin
             state[bank] = kz_pkg::BankLoaded;
             epoch[bank] = data[11:8];
@@ -94,17 +165,42 @@ package tb_firmware_pkg;
         end
         kz_pkg::BankCmdCommit: begin
           int loaded = -1;
+          note("commit");
           for (int b = 0; b < 2; b++) if (state[b] == kz_pkg::BankLoaded) loaded = b;
-          if (loaded < 0) slverr = 1;
+          if (loaded < 0 || !enable_reg) slverr = 1;
           else begin
             for (int b = 0; b < 2; b++)
               if (state[b] == kz_pkg::BankCurrent) state[b] = kz_pkg::BankDraining;
             state[loaded] = kz_pkg::BankCurrent;
           end
         end
+        kz_pkg::BankCmdRetire: begin
+          note("retire");
+          if (state[bank] != kz_pkg::BankDraining || resident_script[bank].size() > 0) slverr = 1;
+          else state[bank] = kz_pkg::BankFree;
+        end
         default: slverr = 1;
       endcase
     endfunction
+  endclass
+
+  // Changes the event counter of one router's old bank between the passes of a drain check,
+  // or resets one router just before its arm
+  class test_hooks extends kz_fw_hooks;
+    fake_regs target;
+    int bumps;
+    int reset_node = -1;
+
+    virtual task after_pass(int pass, bit passed);
+      if (pass == 1 && passed && bumps > 0) begin
+        target.events[0]++;
+        bumps--;
+      end
+    endtask
+
+    virtual task before_arm(int node);
+      if (node == reset_node) target.reset();
+    endtask
   endclass
 endpackage
 
@@ -901,6 +997,9 @@ module tb_firmware;
           !t.detour_mask(node, net.node_id(0, 1, 0))[kz_pkg::PortXMinus-1],
           "region entry detours around the failed port");
 
+    // Arm and commit are refused until the router is enabled
+    firmware.enable(node, regs);
+    check(regs.enable_reg, "enable");
     firmware.arm_commit(node, regs, 1, 3, t.in_region(node));
     check(regs.state[1] == kz_pkg::BankCurrent && regs.epoch[1] == 3 && regs.region[1] == 1 &&
           regs.state[0] == kz_pkg::BankFree, "bank 1 current with epoch 3 and the region flag");
@@ -914,9 +1013,6 @@ module tb_firmware;
         check(regs.bitmap[word][i] == expect_dead, $sformatf("bitmap bit of %03h", id));
       end
     check(regs.bitmap[net.node_id(3, 4, 3) >> 5] != 0, "last dead node word written");
-
-    firmware.enable(node, regs);
-    check(regs.enable_reg, "enable");
 
     // Reduced build into bank 0: detour bits are never written
     firmware.detour_table = 0;
@@ -953,6 +1049,211 @@ module tb_firmware;
     check_detours(net, t, "fallback");
   endtask
 
+
+  // Routers of a small network on register models, epoch 1 current in bank 0
+  task automatic bring_up_fakes(kz_topology net, kz_firmware firmware, fake_log log,
+                                ref fake_regs regs[int], output kz_fw_tables t);
+    t = firmware.compute();
+    foreach (net.nodes[i]) begin
+      int node = net.nodes[i];
+      regs[node] = new(log, node);
+      firmware.configure(node, regs[node], 128, 64);
+      firmware.load_bank(node, regs[node], t, 0, 1);
+      firmware.enable(node, regs[node]);
+      firmware.arm_commit(node, regs[node], 0, 1, t.in_region(node));
+    end
+    firmware.adopt(t, 1);
+  endtask
+
+  function automatic int first_of(fake_log log, string what);
+    foreach (log.entries[i]) if (log.entries[i].substr(log.entries[i].len() - what.len(), log.entries[i].len() - 1) == what) return i;
+    return -1;
+  endfunction
+
+  function automatic int last_of(fake_log log, string what);
+    int found = -1;
+    foreach (log.entries[i]) if (log.entries[i].substr(log.entries[i].len() - what.len(), log.entries[i].len() - 1) == what) found = i;
+    return found;
+  endfunction
+
+  // One change by the protocol, then a second one that diffs against the other bank's shadow
+  task automatic test_epoch_change();
+    kz_topology net = new(3, 2, 1);
+    kz_firmware firmware = new(net, 0, 1);
+    fake_log log = new();
+    fake_regs regs[int];
+    kz_fw_tables t, next;
+
+    bring_up_fakes(net, firmware, log, regs, t);
+    log.entries.delete();
+    net.fail_link(net.node_id(1, 0, 0), kz_pkg::PortXPlus);
+    next = firmware.compute();
+    firmware.change(next);
+    check(last_of(log, "arm") < first_of(log, "commit"), "every arm before the first commit");
+    check(last_of(log, "commit") < first_of(log, "drain 0"), "every commit before the drain check");
+    check(last_of(log, "drain 0") < first_of(log, "retire"), "the drain check before the first retire");
+    foreach (regs[node]) begin
+      check(regs[node].drain_reads == 2, $sformatf("router %03h: %0d drain reads, one per pass", node,
+                                                  regs[node].drain_reads));
+      check(regs[node].state[1] == kz_pkg::BankCurrent && regs[node].epoch[1] == 2 &&
+            regs[node].state[0] == kz_pkg::BankFree,
+            $sformatf("router %03h: bank 1 current with epoch 2, bank 0 free", node));
+      check(regs[node].region[1] == next.in_region(node), $sformatf("router %03h region flag", node));
+    end
+    check(firmware.epoch == 2 && firmware.current == next && !firmware.busy, "firmware at epoch 2");
+    check(firmware.protocol_errors == 0 && firmware.apb_errors == 0, "change without errors");
+
+    // Back to the first tables in bank 0, whose shadow holds exactly them
+    net.restore_link(net.node_id(1, 0, 0), kz_pkg::PortXPlus);
+    firmware.change(firmware.compute());
+    check(firmware.change_entries == 0,
+          $sformatf("diff against bank 0's shadow wrote %0d entries", firmware.change_entries));
+    foreach (regs[node])
+      check(regs[node].state[0] == kz_pkg::BankCurrent && regs[node].epoch[0] == 3,
+            $sformatf("router %03h: bank 0 current with epoch 3", node));
+    check(firmware.protocol_errors == 0 && firmware.apb_errors == 0, "second change without errors");
+  endtask
+
+  // A count that stays up, and an event counter that moves between the passes, repeat the check
+  task automatic test_drain_retry();
+    kz_topology net = new(3, 2, 1);
+    kz_firmware firmware = new(net, 0, 1);
+    fake_log log = new();
+    fake_regs regs[int];
+    test_hooks hooks = new();
+    kz_fw_tables t;
+    int busy_node = net.node_id(2, 1, 0);
+
+    bring_up_fakes(net, firmware, log, regs, t);
+    firmware.drain_retry_gap = 1;
+    regs[busy_node].resident_script[0] = '{1, 2};
+    hooks.target = regs[net.node_id(1, 1, 0)];
+    hooks.bumps = 1;
+    firmware.hooks = hooks;
+    firmware.change(firmware.compute());
+    check(firmware.drain_checks_failed == 3,
+          $sformatf("%0d failed drain checks, expected two counts and one moved counter",
+                    firmware.drain_checks_failed));
+    check(regs[busy_node].state[0] == kz_pkg::BankFree, "retired once the count read zero");
+    check(firmware.protocol_errors == 0, "drain retries without errors");
+  endtask
+
+  // A router reset before its arm is left out, distrusted and rejoined whole
+  task automatic test_refused_arm();
+    kz_topology net = new(3, 2, 1);
+    kz_firmware firmware = new(net, 0, 1);
+    fake_log log = new();
+    fake_regs regs[int];
+    test_hooks hooks = new();
+    kz_fw_tables t;
+    int victim = net.node_id(1, 1, 0);
+    kz_fw_router r;
+
+    bring_up_fakes(net, firmware, log, regs, t);
+    firmware.change(firmware.compute());
+    hooks.target = regs[victim];
+    hooks.reset_node = victim;
+    firmware.hooks = hooks;
+    log.entries.delete();
+    firmware.change(firmware.compute());
+    r = firmware.routers[victim];
+    check(r.excluded && r.shadow[0] == null && r.shadow[1] == null && r.resets_learned == 1,
+          "refused arm: router left out with both shadows unknown");
+    check(firmware.rejoin_pending.size() == 1 && firmware.rejoin_pending[0] == victim,
+          "refused arm: rejoin pending");
+    foreach (log.entries[i])
+      check(log.entries[i] != $sformatf("%0d retire", victim) &&
+            log.entries[i] != $sformatf("%0d commit", victim), "nothing after the refused arm");
+    foreach (regs[node])
+      if (node != victim)
+        check(regs[node].state[0] == kz_pkg::BankCurrent && regs[node].epoch[0] == 3,
+              $sformatf("router %03h changed without the reset one", node));
+
+    hooks.reset_node = -1;
+    firmware.probe_disabled_arm = 1;
+    void'(firmware.rejoin_pending.pop_front());
+    firmware.rejoin(victim, 128, 64);
+    check(firmware.disabled_arms_refused == 1, "rejoin: arm refused before the enable");
+    check(regs[victim].enable_reg && regs[victim].state[0] == kz_pkg::BankCurrent &&
+          regs[victim].epoch[0] == 3 && !r.excluded, "rejoin: bank 0 current with epoch 3");
+    check(r.last_load_entries == 4096 && regs[victim].table_mem.size() >= 4096, "rejoin writes every entry");
+    firmware.change(firmware.compute());
+    check(r.last_load_entries == net.nodes.size(), "first change after the rejoin loads bank 1 whole");
+    check(regs[victim].state[1] == kz_pkg::BankCurrent && regs[victim].epoch[1] == 4,
+          "rejoined router takes part in the next change");
+  endtask
+
+  // Fault reports are learned, other messages forwarded routed or hop by hop
+  task automatic test_mailbox();
+    kz_topology net = new(3, 2, 1);
+    kz_firmware firmware = new(net, 0, 1);
+    fake_log log = new();
+    fake_regs regs[int];
+    kz_fw_tables t;
+    kz_pkg::kz_header_t header;
+    bit [127:0] flit;
+    int home = net.node_id(0, 0, 0), reporter = net.node_id(1, 0, 0), far = net.node_id(2, 1, 0);
+    int port;
+
+    bring_up_fakes(net, firmware, log, regs, t);
+    firmware.start_learning();
+
+    // Link-down report from the reporter's X+ port
+    header = '0;
+    header.dest = kz_pkg::node_t'(home);
+    header.src = kz_pkg::node_t'(reporter);
+    header.control = 1;
+    flit = '0;
+    flit[47:0] = header;
+    flit[51:48] = kz_pkg::ReportLinkDown;
+    flit[54:52] = 3'(kz_pkg::PortXPlus);
+    flit[66:55] = 12'(reporter);
+    regs[home].rx.push_back(flit);
+    firmware.service_mailbox(home);
+    check(regs[home].rx.size() == 0, "report popped");
+    check(!firmware.view.link_ok(reporter, kz_pkg::PortXPlus) && firmware.pending_faults &&
+          firmware.reports_seen == 1, "link-down report learned");
+    begin
+      kz_fw_tables learned = firmware.compute();
+      foreach (net.nodes[j])
+        check(!learned.up_mask(reporter, net.nodes[j])[kz_pkg::PortXPlus-1] &&
+              !learned.down_mask(reporter, net.nodes[j])[kz_pkg::PortXPlus-1],
+              $sformatf("tables toward %03h leave out the reported link", net.nodes[j]));
+    end
+
+    // A routed message for another node is sent on routed, with the same payload
+    header.dest = kz_pkg::node_t'(far);
+    flit[47:0] = header;
+    flit[127:48] = {kz_fw_message::test_payload(7, reporter)};
+    regs[reporter].rx.push_back(flit);
+    firmware.service_mailbox(reporter);
+    check(regs[reporter].tx_sent.size() == 1 && regs[reporter].tx_sent[0] == 32'(far) &&
+          regs[reporter].tx_payload[0] == flit[127:48], "routed message forwarded routed");
+
+    // An ejected one goes hop by hop over links firmware believes are up
+    header.eject_cause = kz_pkg::EjectLostPath;
+    flit[47:0] = header;
+    regs[reporter].rx.push_back(flit);
+    firmware.service_mailbox(reporter);
+    port = firmware.next_port(reporter, far);
+    check(port != 0 && port != kz_pkg::PortXPlus, "next hop avoids the reported link");
+    check(regs[reporter].tx_sent.size() == 2 &&
+          regs[reporter].tx_sent[1] == 32'((1 << 16) | (port << 12) | far),
+          $sformatf("ejected message forwarded to the neighbour on port %0d, command %08h", port,
+                    regs[reporter].tx_sent.size() > 1 ? regs[reporter].tx_sent[1] : 0));
+
+    // A message for this node ends in the inbox
+    header.dest = kz_pkg::node_t'(far);
+    header.eject_cause = kz_pkg::EjectNone;
+    flit[47:0] = header;
+    regs[far].rx.push_back(flit);
+    firmware.service_mailbox(far);
+    check(firmware.inbox.size() == 2 && firmware.inbox[1].serial() == 7 &&
+          firmware.inbox[1].origin() == reporter && firmware.inbox[1].node == far,
+          "message delivered with its serial and origin");
+    check(regs[far].tx_sent.size() == 0, "nothing forwarded from the destination");
+  endtask
+
   initial begin
     test_topology();
     test_worked_example();
@@ -963,6 +1264,10 @@ module tb_firmware;
     test_overlap();
     test_programming();
     test_detour_fallback();
+    test_epoch_change();
+    test_drain_retry();
+    test_refused_arm();
+    test_mailbox();
     $display("%0d checks, %0d failures", checks, failures);
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
