@@ -80,6 +80,11 @@ NET_TESTS_LONG := uniform_3d_long uniform_3d_fault recovery_3d latency_3d reset_
 NET_SIM_ARGS_random_init = $(call net_sim_random_init,$(NET_SEED_random_init))
 
 .PHONY: test-net test-net-long test-net-verilator perf
+# Epoch changes, control messages and the local interface
+include $(KZ_ROOT)/dv/tb/tb_epoch.mk
+NET_TESTS += $(NET_TESTS_EPOCH)
+NET_TESTS_LONG += $(NET_TESTS_EPOCH_LONG)
+
 test-net: $(foreach t,$(NET_TESTS),$(BUILD_DIR)/results/net_$(t).result)
 test-net-long: $(foreach t,$(NET_TESTS_LONG),$(BUILD_DIR)/results/net_$(t).result)
 
@@ -123,6 +128,7 @@ $(NET_VL_RESULTS): $(BUILD_DIR)/results/net_vl_%.result: $$(NET_DIR)/vl_$$(NET_B
 NET_PERF := $(NET_DIR)/perf
 NET_PERF_RUNS := throughput throughput_fault throughput_runtime_fault latency_2d latency_region \
   latency_3d speed_single speed_2d speed_3d
+NET_PERF_RUNS += $(NET_PERF_RUNS_EPOCH)
 NET_PERF_SIM_throughput := sim 3d 31 +test=throughput +load_first=100 +load_step=100 +load_last=1200
 NET_PERF_SIM_throughput_fault := sim 3d 32 +test=throughput +fail_links=1 +load_first=100 +load_step=100 +load_last=1200
 NET_PERF_SIM_throughput_runtime_fault := sim 3d 39 +test=fault_throughput +load=500
