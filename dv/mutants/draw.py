@@ -102,8 +102,8 @@ def shuffled(count, seed, scratch):
 
 
 def follow(root, table):
-    """Move each row to the line that now holds its old text; a row whose text is gone or no
-    longer unique in its file leaves the table for removed.tsv."""
+    """Move each row to the line that now holds its old text; a row whose text is gone leaves
+    the table for removed.tsv."""
     with open(table) as handle:
         rows = list(csv.DictReader(handle, delimiter="\t"))
     fields = ["id", "file", "line", "kind", "old", "new", "test"]
@@ -113,8 +113,10 @@ def follow(root, table):
             lines = [text.strip() for text in source.read().splitlines()]
         if lines[int(row["line"]) - 1:int(row["line"])] == [row["old"]]:
             kept.append(row)
-        elif lines.count(row["old"]) == 1:
-            row["line"] = str(lines.index(row["old"]) + 1)
+        elif row["old"] in lines:
+            # The same text at several places: the one nearest the old line
+            places = [number for number, text in enumerate(lines, 1) if text == row["old"]]
+            row["line"] = str(min(places, key=lambda number: abs(number - int(row["line"]))))
             kept.append(row)
         else:
             gone.append(row)
