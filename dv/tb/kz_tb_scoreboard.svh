@@ -69,6 +69,9 @@ class kz_tb_scoreboard;
   int          drain_beat [kz_tb_pkg::MaxEnds][kz_pkg::NumLanes];
   int unsigned drained_ids[kz_tb_pkg::MaxEnds][$];
 
+  // Drained packets whose tail was still on its way to the sender when the link came back
+  int          awaiting_tail[int unsigned];
+
   // Flits on the wire, and the packet open at the receiver, per sending end
   int unsigned flight_id  [kz_tb_pkg::MaxEnds][$];
   int          flight_beat[kz_tb_pkg::MaxEnds][$];
@@ -454,6 +457,10 @@ class kz_tb_scoreboard;
       recv_beat[link_end][lane]++;
       if (flit.tail) recv_id[link_end][lane] = 0;
     end
+    if (flit.tail && awaiting_tail.exists(id) && awaiting_tail[id] == peer) begin
+      drains_over_return++;
+      awaiting_tail.delete(id);
+    end
     if (flit.tail && packets.exists(id)) begin
       void'(fate_of(id));
       fates[id].tail_node = peer;
@@ -554,7 +561,7 @@ class kz_tb_scoreboard;
     int node = node_of[index];
     for (int k = 0; k < drained_ids[link_end].size(); k++) begin
       int unsigned id = drained_ids[link_end][k];
-      if (fates.exists(id) && fates[id].tail_node != node) drains_over_return++;
+      if (fates.exists(id) && fates[id].tail_node != node) awaiting_tail[id] = node;
     end
     drained_ids[link_end].delete();
     for (int lane = 0; lane < kz_pkg::NumLanes; lane++) begin

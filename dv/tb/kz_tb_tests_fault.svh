@@ -456,19 +456,21 @@ class kz_tb_tests_fault extends kz_tb_tests;
   endtask
 
   // R3: a link flaps while its sender drains a packet, and again while the far end advertises
-  // its credits
+  // its credits. Escape traffic from a low threshold starves the adaptive lane at the input
+  // ports upstream, so the rest of a drained packet can still be on its way when the link is back.
   task fault_flap();
     int count = plusarg("trips", 20);
     int ports[$];
     set_link_latency();
     env.min_length = 9;
-    env.threshold = plusarg("threshold", 16);
+    env.threshold = plusarg("threshold", 2);
+    env.hop_budget = plusarg("hop_budget", 16);
     start();
-    start_traffic(plusarg("load", 500));
+    start_traffic(plusarg("load", 600));
     env.set_ready(plusarg("ready", 50));
     env.wait_cycles(300);
     built_ports(ports);
-    for (int k = 0; k < count && scoreboard.drains_over_return < 3; k++) begin
+    for (int k = 0; k < count && scoreboard.drains_over_return < 2; k++) begin
       int index, port;
       bit fired;
       pick_end(ports, index, port);

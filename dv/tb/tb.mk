@@ -48,7 +48,7 @@ $(eval $(call net_test,fault_drop_escape,2d,42,+test=fault_drop +lane=1 +max_bea
 $(eval $(call net_test,fault_head,2d,43,+test=fault_head))
 $(eval $(call net_test,fault_control,2d,44,+test=fault_control))
 $(eval $(call net_test,fault_recovering,2d,45,+test=fault_recovering))
-$(eval $(call net_test,fault_flap,2d,46,+test=fault_flap +link_latency=6))
+$(eval $(call net_test,fault_flap,2d,46,+test=fault_flap +link_latency=6 +trips=40))
 $(eval $(call net_test,reset_one,2d,47,+test=reset_one))
 $(eval $(call net_test,fault_target_2d,2d,48,+test=fault_target +cycles=3000))
 $(eval $(call net_test,dead_node_runtime,2d,49,+test=fault_target +dead_node=1 +cycles=3000))
