@@ -66,7 +66,7 @@ module kz_tb_channel
   assign trip_o = trip_id_i != fired_id && trip_lane_i >= 0 && carried && send_up_q &&
       flit_i.valid === 1'b1 && int'(flit_i.lane) == trip_lane_i && beat_now == trip_beat_i;
 
-  assign sending = send_up_i || send_up_q;
+  assign sending = send_up_q;
   assign flit_enters = carry_i && send_up_i && flit_i.valid === 1'b1;
   assign credit_enters = carry_i && recv_up_i && credit_i.credit != '0;
 
@@ -102,7 +102,8 @@ module kz_tb_channel
 
   // Hop monitor and framing state. A break or a change of link_up in a cycle comes before the
   // flit shown in that cycle. The sender stops from the cycle after its link_up falls, so the
-  // flit it shows in that first cycle is sent and lost, and the later ones are drained.
+  // flit it shows in that first cycle is sent and lost, and the later ones are drained. A dip of
+  // one cycle is a drop too.
   always @(posedge clk_i) begin
     if (line_flit.valid === 1'b1) kz_tb_pkg::fault_link_arrive(SendNode, SendPort, line_flit);
     if (carried && !carry_i) kz_tb_pkg::link_dropped(SendNode, SendPort);

@@ -30,6 +30,7 @@ typedef struct {
   // The head is inside at_node, not on the link toward it
   bit arrived;
   int tail_node;
+  int unsigned tail_cycle;
   int epoch;
 } kz_tb_fate;
 
@@ -68,6 +69,8 @@ class kz_tb_scoreboard;
   int unsigned drain_id   [kz_tb_pkg::MaxEnds][kz_pkg::NumLanes];
   int          drain_beat [kz_tb_pkg::MaxEnds][kz_pkg::NumLanes];
   int unsigned drained_ids[kz_tb_pkg::MaxEnds][$];
+  int          drained_rest[kz_tb_pkg::MaxEnds][$];
+  int unsigned down_cycle[kz_tb_pkg::MaxEnds];
 
   // Drained packets whose tail was still on its way to the sender when the link came back
   int          awaiting_tail[int unsigned];
@@ -192,6 +195,7 @@ class kz_tb_scoreboard;
       fate.control = 0;
       fate.arrived = 0;
       fate.tail_node = -1;
+      fate.tail_cycle = 0;
       fate.epoch = -1;
       fates[id] = fate;
     end
@@ -226,6 +230,7 @@ class kz_tb_scoreboard;
     injected++;
     fates[packet.id].arrived = 1;
     fates[packet.id].tail_node = packet.src;
+    fates[packet.id].tail_cycle = cycle;
     last_activity = cycle;
 
     // A packet to a dead node is dropped by its source router and counted there, once the
@@ -422,6 +427,7 @@ class kz_tb_scoreboard;
     if (was_broken) expect_count(node, ExpectDrainFlit, 1, rest);
     else expect_count(node, ExpectDrainFlit, rest, rest);
     drained_ids[link_end].push_back(id);
+    drained_rest[link_end].push_back(rest);
   endfunction
 
   function void on_link_arrive(int index, int port, kz_pkg::kz_flit_t flit);
@@ -464,6 +470,7 @@ class kz_tb_scoreboard;
     if (flit.tail && packets.exists(id)) begin
       void'(fate_of(id));
       fates[id].tail_node = peer;
+      fates[id].tail_cycle = kz_tb_pkg::net_vif.cycle;
     end
   endfunction
 
@@ -523,7 +530,9 @@ class kz_tb_scoreboard;
 
     down_ever[node] = (down_ever.exists(node) ? down_ever[node] : 6'b0) | 6'(1 << (port - 1));
     drops_at_end[link_end] = drops_at_end.exists(link_end) ? drops_at_end[link_end] + 1 : 1;
+    down_cycle[link_end] = kz_tb_pkg::net_vif.cycle;
     drained_ids[link_end].delete();
+    drained_rest[link_end].delete();
     for (int lane = 0; lane < kz_pkg::NumLanes; lane++) begin
       int unsigned id = open_id[link_end][lane];
       drain_id[link_end][lane] = 0;
@@ -554,16 +563,22 @@ class kz_tb_scoreboard;
     end
   endfunction
 
-  // The link is back at this sender. A drained packet whose tail had not reached the sender
-  // yet is still being drained.
+  // The link is back at this sender. A drain is still going on when it had more flits to
+  // discard than cycles have passed, at one flit per cycle, or when its tail reaches the sender
+  // later than two cycles before the return.
   function void on_end_up(int index, int port);
     int link_end = end_of(index, port);
     int node = node_of[index];
+    int unsigned now = kz_tb_pkg::net_vif.cycle;
     for (int k = 0; k < drained_ids[link_end].size(); k++) begin
       int unsigned id = drained_ids[link_end][k];
-      if (fates.exists(id) && fates[id].tail_node != node) awaiting_tail[id] = node;
+      if (!fates.exists(id)) continue;
+      if (drained_rest[link_end][k] > int'(now - down_cycle[link_end])) drains_over_return++;
+      else if (fates[id].tail_node != node) awaiting_tail[id] = node;
+      else if (fates[id].tail_cycle + 2 >= now) drains_over_return++;
     end
     drained_ids[link_end].delete();
+    drained_rest[link_end].delete();
     for (int lane = 0; lane < kz_pkg::NumLanes; lane++) begin
       open_id[link_end][lane] = 0;
       drain_id[link_end][lane] = 0;

@@ -456,8 +456,9 @@ class kz_tb_tests_fault extends kz_tb_tests;
   endtask
 
   // R3: a link flaps while its sender drains a packet, and again while the far end advertises
-  // its credits. Escape traffic from a low threshold starves the adaptive lane at the input
-  // ports upstream, so the rest of a drained packet can still be on its way when the link is back.
+  // its credits. The sender sees the break five to eight cycles late and the return at once, so
+  // its link is down for one to four cycles, and a packet held back by credits is still being
+  // drained when it comes back.
   task fault_flap();
     int count = plusarg("trips", 20);
     int ports[$];
@@ -474,10 +475,10 @@ class kz_tb_tests_fault extends kz_tb_tests;
       int index, port;
       bit fired;
       pick_end(ports, index, port);
-      env.net.drop_skew[env.link_end(index, port)] = 0;
-      env.net.drop_skew[peer_end(index, port)] = 0;
+      env.net.drop_skew[env.link_end(index, port)] = $urandom_range(8, 5);
+      env.net.drop_skew[peer_end(index, port)] = $urandom_range(8, 0);
       env.net.skew[env.link_end(index, port)] = 0;
-      env.net.skew[peer_end(index, port)] = 0;
+      env.net.skew[peer_end(index, port)] = $urandom_range(8, 0);
       trip_link(index, port, int'(kz_pkg::LaneAdaptive), 1, 0, fired);
       env.wait_cycles(200);
     end
