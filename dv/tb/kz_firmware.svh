@@ -159,7 +159,11 @@ class kz_fw_router;
   int whole_loads;
   int last_load_entries;
 
-  // Mailbox statistics, and a pause of its service for directed tests
+  // Mailbox: messages waiting for TX, statistics, and a pause of the RX service for directed
+  // tests
+  bit [79:0] tx_payload[$];
+  bit [31:0] tx_command[$];
+  int unsigned tx_refusals;
   bit mailbox_paused;
   int unsigned mailbox_reads;
   int unsigned sent;
@@ -319,6 +323,7 @@ class kz_firmware;
   int unsigned irq_serviced[int];
   bit [31:0] events[int][$];
   int unsigned poll_period = 32;
+  bit trace;
 
   function new(kz_topology topo, int root = 0, int fault_distance = 1);
     this.topo = topo;
@@ -1074,28 +1079,49 @@ class kz_firmware;
     end
   endtask
 
-  // Mailbox send: DATA0..2 then CMD, retried while TX is busy
+  // Mailbox sends go through a software queue per router, which its mailbox agent empties
+  // whenever TX is free. Firmware must never wait for TX while it holds received flits,
+  // because the next router may be waiting for this router's RX in turn.
   task send_message(int node, int dest, bit [79:0] payload, bit neighbour, int port,
                     output bit sent);
+    kz_fw_router r = routers[node];
+    r.tx_payload.push_back(payload);
+    r.tx_command.push_back(32'((int'(neighbour) << 16) | ((port & 7) << 12) | (dest & 12'hFFF)));
+    sent = 1;
+  endtask
+
+  // One queued message into TX, if TX is free; sent tells whether it went
+  task transmit(int node, output bit sent);
     kz_fw_router r = routers[node];
     bit [31:0] status;
     bit slverr;
     sent = 0;
-    for (int attempt = 0; attempt < 200 && !sent; attempt++) begin
-      r.apb.read(kz_pkg::RegMboxStatus, status, slverr);
-      if (slverr) break;
-      if (status[0]) begin
-        r.apb.wait_cycles(4);
-        continue;
-      end
-      write_reg(node, r.apb, kz_pkg::RegMboxTxData0, payload[31:0]);
-      write_reg(node, r.apb, kz_pkg::RegMboxTxData1, payload[63:32]);
-      write_reg(node, r.apb, kz_pkg::RegMboxTxData2, 32'(payload[79:64]));
-      write_try(node, r.apb, kz_pkg::RegMboxTxCmd,
-                32'((int'(neighbour) << 16) | ((port & 7) << 12) | (dest & 12'hFFF)), slverr);
-      sent = !slverr;
+    if (r.tx_payload.size() == 0) return;
+    r.apb.read(kz_pkg::RegMboxStatus, status, slverr);
+    if (slverr || status[0]) return;
+    write_reg(node, r.apb, kz_pkg::RegMboxTxData0, r.tx_payload[0][31:0]);
+    write_reg(node, r.apb, kz_pkg::RegMboxTxData1, r.tx_payload[0][63:32]);
+    write_reg(node, r.apb, kz_pkg::RegMboxTxData2, 32'(r.tx_payload[0][79:64]));
+    write_try(node, r.apb, kz_pkg::RegMboxTxCmd, r.tx_command[0], slverr);
+
+    // A fault report can take TX between the status read and the command
+    if (slverr) begin
+      r.tx_refusals++;
+      return;
     end
-    if (sent) r.sent++;
+    void'(r.tx_payload.pop_front());
+    void'(r.tx_command.pop_front());
+    r.sent++;
+    sent = 1;
+  endtask
+
+  // Every queued message, for a router model with no agent
+  task flush_tx(int node);
+    bit sent;
+    for (int attempt = 0; attempt < 1000 && routers[node].tx_payload.size() > 0; attempt++) begin
+      transmit(node, sent);
+      if (!sent) routers[node].apb.wait_cycles(2);
+    end
   endtask
 
   // Next port on a shortest path over the links firmware believes are up
@@ -1154,6 +1180,7 @@ class kz_firmware;
     kz_pkg::kz_header_t header = message.header();
     int node = message.node;
     bit sent;
+    if (trace) $display("firmware: cycle %0d read %s", message.cycle, message.describe());
     if (int'(header.dest) == node) begin
       inbox.push_back(message);
       if (node == firmware_node &&
@@ -1195,17 +1222,36 @@ class kz_firmware;
     irq_serviced[node]++;
   endtask
 
-  // One process per router: on the interrupt, or by polling the mailbox
+  // One process per router: sends while its queue holds messages, otherwise waits for the
+  // interrupt or polls the mailbox
   task mailbox_agent(int node);
     kz_fw_router r = routers[node];
     while (!stop) begin
-      bit seen;
-      if (r.excluded || r.mailbox_paused || r.apb.in_reset()) begin
+      bit seen, sent;
+      if (r.excluded || r.apb.in_reset()) begin
+        r.apb.wait_cycles(16);
+        continue;
+      end
+      if (r.tx_payload.size() > 0) begin
+        transmit(node, sent);
+        if (!r.mailbox_paused) begin
+          r.apb.wait_irq(1, seen);
+          if (use_irq && seen) begin
+            irq_seen[node]++;
+            service_irq(node);
+          end else if (!use_irq) begin
+            service_mailbox(node);
+          end
+        end
+        if (!sent) r.apb.wait_cycles(2);
+        continue;
+      end
+      if (r.mailbox_paused) begin
         r.apb.wait_cycles(16);
         continue;
       end
       if (use_irq) begin
-        r.apb.wait_irq(256, seen);
+        r.apb.wait_irq(32, seen);
         if (stop) break;
         if (!seen || r.excluded || r.mailbox_paused || r.apb.in_reset()) continue;
         irq_seen[node]++;

@@ -50,6 +50,8 @@ class kz_tb_epoch_monitor;
   int unsigned messages_delivered;
   int unsigned reports_delivered;
   int unsigned control_ejected_at[int];
+  int unsigned control_lost_path_at[int];
+  int unsigned control_timeout_at[int];
 
   // Head time per hop, from arrival on a link to departure, while measuring
   bit measuring;
@@ -66,6 +68,8 @@ class kz_tb_epoch_monitor;
       reinjects_at[topo.nodes[i]] = 0;
       reinject_sent_at[topo.nodes[i]] = 0;
       control_ejected_at[topo.nodes[i]] = 0;
+      control_lost_path_at[topo.nodes[i]] = 0;
+      control_timeout_at[topo.nodes[i]] = 0;
     end
   endfunction
 
@@ -190,6 +194,8 @@ class kz_tb_epoch_monitor;
     lost_path_at[node] = 0;
     timeouts_at[node] = 0;
     reinjects_at[node] = 0;
+    control_lost_path_at[node] = 0;
+    control_timeout_at[node] = 0;
     if (sb.dead_drops_at.exists(node)) sb.dead_drops_at[node] = 0;
     if (sb.ejections_at.exists(node)) sb.ejections_at[node] = 0;
     if (env.firmware.routers.exists(node)) mailbox_base[node] = env.firmware.routers[node].mailbox_reads;
@@ -332,8 +338,18 @@ class kz_tb_epoch_monitor;
     messages_delivered++;
   endfunction
 
+  // Control flits ejected into a mailbox count with the data ejections of their cause
   function void on_read(kz_fw_message message);
-    if (message.header().eject_cause != kz_pkg::EjectNone) control_ejected_at[message.node]++;
+    kz_pkg::eject_cause_e cause = message.header().eject_cause;
+    if (cause == kz_pkg::EjectNone) return;
+    control_ejected_at[message.node]++;
+    if (cause == kz_pkg::EjectLostPath) control_lost_path_at[message.node]++;
+    else if (cause == kz_pkg::EjectTimeout) begin
+      control_timeout_at[message.node]++;
+      if (!changing_at(message.node, message.cycle))
+        error($sformatf("control flit ejected for the timeout outside an epoch change: %s",
+                        message.describe()));
+    end
   endfunction
 
   function int unsigned messages_missing();
@@ -480,6 +496,7 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     fw.use_irq = irq;
     fw.throttle_gap = gap;
     fw.firmware_node = env.topo.nodes[0];
+    fw.trace = plusarg("trace", 0) != 0;
     fw.hooks = kz_tb_epoch_hooks'(new_hooks());
     fw.adopt(env.tables, env.epoch);
     monitor.add_epoch(env.epoch, env.tables);
@@ -640,12 +657,15 @@ class kz_tb_tests_epoch extends kz_tb_tests;
   endtask
 
   // Counters of every router against what the monitor and firmware saw, cause by cause
+  // With faults, an ejected packet that a link drop cut is discarded whole on egress, so a
+  // counter may exceed what egress showed by the packets that faults took
   task check_counters_by_cause(bit faults);
     int unsigned poison_total = 0, truncate_total = 0, drain_total = 0, timeout_total = 0;
+    int unsigned cut_allowance = monitor.lost_by_faults;
     foreach (env.topo.nodes[i]) begin
       int node = env.topo.nodes[i];
       int unsigned dead, bad, poison, eject, timeout, reinject, mailbox, truncate, drained, link_error;
-      int unsigned expected_mailbox;
+      int unsigned expected_mailbox, seen_eject, seen_timeout;
       if (!env.topo.alive(node) || (fw.routers.exists(node) && fw.routers[node].excluded)) continue;
       env.read_counter(i, kz_pkg::RegCntDeadDest, dead);
       env.read_counter(i, kz_pkg::RegCntBadInj, bad);
@@ -667,12 +687,14 @@ class kz_tb_tests_epoch extends kz_tb_tests;
         kz_tb_pkg::tb_error($sformatf("node %03h: DEAD_DEST %0d, %0d seen", node, dead,
                                       scoreboard.dead_drops_at.exists(node) ? scoreboard.dead_drops_at[node] : 0));
       if (bad != 0) kz_tb_pkg::tb_error($sformatf("node %03h: BAD_INJECT %0d", node, bad));
-      if (eject != monitor.lost_path_at[node])
-        kz_tb_pkg::tb_error($sformatf("node %03h: EJECT %0d, %0d lost-path ejections seen", node,
-                                      eject, monitor.lost_path_at[node]));
-      if (timeout != monitor.timeouts_at[node])
-        kz_tb_pkg::tb_error($sformatf("node %03h: TIMEOUT %0d, %0d timeout ejections seen", node,
-                                      timeout, monitor.timeouts_at[node]));
+      seen_eject = monitor.lost_path_at[node] + monitor.control_lost_path_at[node];
+      seen_timeout = monitor.timeouts_at[node] + monitor.control_timeout_at[node];
+      if (eject < seen_eject || eject > seen_eject + (faults ? cut_allowance : 0))
+        kz_tb_pkg::tb_error($sformatf("node %03h: EJECT %0d, %0d lost-path ejections seen (%0d of control flits)",
+                                      node, eject, seen_eject, monitor.control_lost_path_at[node]));
+      if (timeout < seen_timeout || timeout > seen_timeout + (faults ? cut_allowance : 0))
+        kz_tb_pkg::tb_error($sformatf("node %03h: TIMEOUT %0d, %0d timeout ejections seen (%0d of control flits)",
+                                      node, timeout, seen_timeout, monitor.control_timeout_at[node]));
       if (reinject != monitor.reinjects_at[node])
         kz_tb_pkg::tb_error($sformatf("node %03h: REINJECT %0d, %0d reinjected packets sent", node,
                                       reinject, monitor.reinjects_at[node]));
@@ -854,7 +876,8 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     fork
       fw.change(fw.compute());
       begin
-        env.wait_cycles(60);
+        while (!fw.routers[address(1, 1)].changing) env.wait_cycles(1);
+        env.wait_cycles(30);
         repeat (6) begin
           kz_tb_packet packet = env.scoreboard.create(address(1, 1), env.pick_dest(source), 1,
                                                       env.net.cycle);
@@ -886,6 +909,9 @@ class kz_tb_tests_epoch extends kz_tb_tests;
           if (starts[k] - starts[k-1] < min_reinject) min_reinject = starts[k] - starts[k-1];
         end
     end
+    $display("epoch_throttle: reinjected packets started at%s, change window at (1,1) %0d to %0d",
+             cycles_text(env.ingress[source].reinject_starts), fw.routers[address(1, 1)].arm_cycle,
+             fw.routers[address(1, 1)].retire_cycle);
     $display("RESULT epoch_throttle gap %0d new_pairs %0d min_new_gap %0d reinjected_pairs %0d min_reinject_gap %0d min_gap_after %0d",
              gap, admitted, min_new, exempt, min_reinject, gap_after);
     if (admitted == 0) kz_tb_pkg::tb_error("epoch_throttle: no new packets admitted during the change");
@@ -904,7 +930,7 @@ class kz_tb_tests_epoch extends kz_tb_tests;
   task control_messages();
     int count = plusarg("messages", 24);
     int rate_messages = plusarg("rate_messages", 32);
-    int origin = address(0, 0), target = address(2, 1);
+    int origin = address(1, 1), target = address(2, 1);
     int unsigned first_send, last_arrival, busiest = 0, span;
     int link_end = -1;
     start_epoch();
@@ -939,7 +965,8 @@ class kz_tb_tests_epoch extends kz_tb_tests;
       kz_tb_pkg::tb_error($sformatf("control_messages: %0d of %0d messages missing",
                                     monitor.messages_missing(), monitor.message_dest.size()));
 
-    // Rate: one sender as fast as its mailbox takes messages
+    // Rate: one sender as fast as its mailbox takes messages, to its neighbour, so that every
+    // message takes the same link
     env.generating = 0;
     env.wait_cycles(500);
     monitor.trace_control = 1;
@@ -961,8 +988,8 @@ class kz_tb_tests_epoch extends kz_tb_tests;
              kz_pkg::KzDefaultCfg.ControlRelay, rate_messages, busiest, span,
              span == 0 ? 0.0 : real'(busiest - 1) / span, last_arrival - first_send,
              real'(rate_messages) / (last_arrival - first_send + 1));
-    if (busiest < rate_messages)
-      kz_tb_pkg::tb_error($sformatf("control_messages: %0d control flits on the busiest link for %0d messages",
+    if (busiest != rate_messages)
+      kz_tb_pkg::tb_error($sformatf("control_messages: %0d control flits on the link to the neighbour for %0d messages",
                                     busiest, rate_messages));
     finish_epoch(20000, 0);
   endtask

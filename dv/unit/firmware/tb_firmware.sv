@@ -1227,6 +1227,7 @@ module tb_firmware;
     flit[127:48] = {kz_fw_message::test_payload(7, reporter)};
     regs[reporter].rx.push_back(flit);
     firmware.service_mailbox(reporter);
+    firmware.flush_tx(reporter);
     check(regs[reporter].tx_sent.size() == 1 && regs[reporter].tx_sent[0] == 32'(far) &&
           regs[reporter].tx_payload[0] == flit[127:48], "routed message forwarded routed");
 
@@ -1235,6 +1236,7 @@ module tb_firmware;
     flit[47:0] = header;
     regs[reporter].rx.push_back(flit);
     firmware.service_mailbox(reporter);
+    firmware.flush_tx(reporter);
     port = firmware.next_port(reporter, far);
     check(port != 0 && port != kz_pkg::PortXPlus, "next hop avoids the reported link");
     check(regs[reporter].tx_sent.size() == 2 &&
