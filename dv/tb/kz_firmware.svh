@@ -306,6 +306,9 @@ class kz_firmware;
   int reports_seen;
   int rejoin_pending[$];
   bit probe_disabled_arm;
+
+  // A rejoin writes every one of the 4,096 entries, not only the network's destinations
+  bit rejoin_all_entries;
   int disabled_arms_refused;
   bit stop;
 
@@ -1023,7 +1026,8 @@ class kz_firmware;
     $display("firmware: rejoin of %03h with epoch %0d", node, epoch);
     configure(node, r.apb, threshold, hop_budget);
     write_bitmap(node, r.apb);
-    load_bank_all(node, r.apb, current, 0);
+    if (rejoin_all_entries) load_bank_all(node, r.apb, current, 0);
+    else load_bank(node, r.apb, current, 0, 1);
     if (probe_disabled_arm) begin
       write_try(node, r.apb, kz_pkg::RegBankCmd, bank_command(kz_pkg::BankCmdArm, 0, epoch, region),
                 slverr);

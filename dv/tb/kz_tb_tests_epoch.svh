@@ -280,7 +280,8 @@ class kz_tb_epoch_monitor;
       default: error($sformatf("%s: ejected at %03h with cause %0d", packet.describe(), node, cause));
     endcase
     sb.ejected++;
-    $display("cycle %0d: %s ejected at %03h, cause %0d", cycle, packet.describe(), node, cause);
+    if (ejected_lost_path + ejected_timeout <= 50)
+      $display("cycle %0d: %s ejected at %03h, cause %0d", cycle, packet.describe(), node, cause);
 
     // The user sends it again with its own source and payload, from a fresh start
     packet.state = PacketQueued;
@@ -1001,8 +1002,12 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     bit [31:0] status;
     bit link_down_event = 0;
     start_epoch();
+
+    // The link-up reports of the bring-up reach the firmware's node first
+    env.wait_cycles(1500);
     send_message(address(0, 1), target);
-    env.wait_cycles(600);
+    for (int waited = 0; waited < 1000 && monitor.messages_missing() != 0; waited += 10)
+      env.wait_cycles(10);
     if (!fw.irq_seen.exists(target) || fw.irq_seen[target] == 0)
       kz_tb_pkg::tb_error($sformatf("irq_service: no interrupt seen at %03h", target));
     if (monitor.messages_missing() != 0) kz_tb_pkg::tb_error("irq_service: message not serviced");

@@ -26,7 +26,7 @@ $(eval $(call net_test,norelay_control_messages,norelay,62,+test=control_message
 $(eval $(call net_test,norelay_epoch_second_fault,norelay,63,+test=epoch_second_fault))
 $(eval $(call net_test,norelay_stale_arm_after_reset,norelay,64,+test=stale_arm_after_reset))
 $(eval $(call net_test,norelay_retire_same_cycle_as_head,norelay,65,+test=retire_same_cycle_as_head))
-$(eval $(call net_test,norelay_irq_service,norelay,66,+test=irq_service +trace=1))
+$(eval $(call net_test,norelay_irq_service,norelay,66,+test=irq_service))
 
 NET_TESTS_EPOCH := epoch_switch epoch_second_fault epoch_root_fault epoch_overlap epoch_throttle \
   control_messages irq_service reinject_load region_one_flit stale_arm_after_reset \

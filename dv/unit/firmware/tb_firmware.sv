@@ -1171,6 +1171,7 @@ module tb_firmware;
 
     hooks.reset_node = -1;
     firmware.probe_disabled_arm = 1;
+    firmware.rejoin_all_entries = 1;
     void'(firmware.rejoin_pending.pop_front());
     firmware.rejoin(victim, 128, 64);
     check(firmware.disabled_arms_refused == 1, "rejoin: arm refused before the enable");
