@@ -456,26 +456,29 @@ class kz_tb_tests_fault extends kz_tb_tests;
   endtask
 
   // R3: a link flaps while its sender drains a packet, and again while the far end advertises
-  // its credits
+  // its credits. The sender sees the break five to eight cycles late and the return at once, so
+  // its link is down for one to four cycles, and a packet held back by credits is still being
+  // drained when it comes back.
   task fault_flap();
     int count = plusarg("trips", 20);
     int ports[$];
     set_link_latency();
     env.min_length = 9;
-    env.threshold = plusarg("threshold", 16);
+    env.threshold = plusarg("threshold", 2);
+    env.hop_budget = plusarg("hop_budget", 16);
     start();
-    start_traffic(plusarg("load", 500));
+    start_traffic(plusarg("load", 600));
     env.set_ready(plusarg("ready", 50));
     env.wait_cycles(300);
     built_ports(ports);
-    for (int k = 0; k < count && scoreboard.drains_over_return < 3; k++) begin
+    for (int k = 0; k < count && scoreboard.drains_over_return < 2; k++) begin
       int index, port;
       bit fired;
       pick_end(ports, index, port);
-      env.net.drop_skew[env.link_end(index, port)] = 0;
-      env.net.drop_skew[peer_end(index, port)] = 0;
+      env.net.drop_skew[env.link_end(index, port)] = $urandom_range(8, 5);
+      env.net.drop_skew[peer_end(index, port)] = $urandom_range(8, 0);
       env.net.skew[env.link_end(index, port)] = 0;
-      env.net.skew[peer_end(index, port)] = 0;
+      env.net.skew[peer_end(index, port)] = $urandom_range(8, 0);
       trip_link(index, port, int'(kz_pkg::LaneAdaptive), 1, 0, fired);
       env.wait_cycles(200);
     end
