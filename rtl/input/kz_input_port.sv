@@ -293,7 +293,10 @@ module kz_input_port
       lookup_req_o.lane  = candidate_q.lane;
       lookup_req_o.dest  = candidate_q.dest;
       lookup_req_o.phase = candidate_q.phase;
-      lookup_req_o.epoch = candidate_q.epoch;
+      // A recovered head routed again carries no stamp of its own yet, so it
+      // asks with the epoch of the bank it is bound to
+      lookup_req_o.epoch = candidate_q.escape_lane ? bank_i[candidate_bank].epoch :
+          candidate_q.epoch;
       lookup_req_o.bound = candidate_bound;
       lookup_req_o.bank  = candidate_bank;
     end

@@ -736,7 +736,9 @@ module tb_input_port_env
       return 1'b0;
     end
     if (kind == LookupEscape) begin
-      return req.phase == (escape && p.phase) && req.epoch == (escape ? p.epoch : '0) &&
+      // A recovered head routed again asks with the epoch of its bank
+      return req.phase == (escape && p.phase) &&
+             req.epoch == (escape ? p.epoch : bank[p.bank].epoch) &&
              req.bound == p.bound && (!p.bound || req.bank == p.bank);
     end
     return 1'b1;

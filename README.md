@@ -37,8 +37,11 @@ that are not built yet are in the known-issues list.
 | Deadlock recovery onto the escape lane by blocked-head threshold and hop budget | built |
 | Dead-node bitmap with discard at lookup and at ingress | built |
 | Link hold and settle timing for link_up skew, per-port ready output | built |
-| AXI4-Stream ingress (cut-through, first-beat framing) and egress (store-and-forward per lane) | built |
-| APB4 registers, bank commands, table and bitmap ports, counters | built |
+| Link faults: poisoned tail on a receive-side drop, drain latched per packet on a transmit-side drop, rerouting of heads that have not left, lost escape paths ejected | built |
+| Retire with resident and event counters per bank for the drain check, escape timeout during an epoch change, escape heads bound to their bank at arrival | built |
+| Control messages with a mailbox per node, hop-by-hop hardware relay (optional), fault reports to a firmware node | built |
+| AXI4-Stream ingress (cut-through, first-beat framing, throttling during an epoch change, reinjection) and egress (store-and-forward per lane, reinjection tag and cause) | built |
+| APB4 registers, bank commands, table and bitmap ports, counters by cause, event FIFO, interrupt | built |
 
 ## Layout
 
