@@ -677,8 +677,8 @@ class kz_tb_tests_fault extends kz_tb_tests;
     draw_drop_skews();
     start();
     start_traffic(plusarg("load", 300));
-    fail_cycle = $urandom_range(cycles / 2, 300);
-    env.wait_cycles(fail_cycle);
+    env.wait_cycles($urandom_range(cycles / 2, 300));
+    fail_cycle = env.net.cycle;
 
     if (death) begin
       int node;
