@@ -94,7 +94,7 @@ class kz_tb_tests_fault extends kz_tb_tests;
       if (port_built(0, port)) ports.push_back(port);
   endfunction
 
-  // A link down for good at one end's choice, or back after `cycles`
+  // A link held down by the test, at both ends
   task break_link(int index, int port);
     env.net.fail[env.link_end(index, port)] = 1'b1;
   endtask
@@ -136,7 +136,6 @@ class kz_tb_tests_fault extends kz_tb_tests;
     env.check_credits();
     scoreboard.resolve_losses();
     check_fault_counters();
-    scoreboard.summary();
   endtask
 
   // Counters of every live router against the fault model: exact where it knows the count,
