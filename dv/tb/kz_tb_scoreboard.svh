@@ -58,6 +58,7 @@ class kz_tb_scoreboard;
   kz_tb_fate   fates[int unsigned];
   bit          finished_ids[int unsigned];
   bit          lost_ids[int unsigned];
+  int          lost_length[int unsigned];
   int unsigned next_id = 1;
 
   // Open packet per link end and lane at the sender's pins, for framing and body checks
@@ -287,6 +288,7 @@ class kz_tb_scoreboard;
 
   function void lose(int unsigned id);
     lost_ids[id] = 1;
+    lost_length[id] = packets[id].length;
     packets[id].state = PacketLost;
     packets.delete(id);
     lost++;
@@ -348,6 +350,9 @@ class kz_tb_scoreboard;
   function void check_body(int node, int port, int unsigned id, int beat, kz_pkg::kz_flit_t flit);
     int length = packets.exists(id) ? packets[id].length : 0;
     bit broken = fates.exists(id) && fates[id].broken;
+
+    // The rest of a packet lost with a reset router still leaves its upstream neighbour
+    if (!packets.exists(id) && lost_length.exists(id)) return;
     if (flit.poison) begin
       if (!flit.tail)
         error($sformatf("node %03h port %0d: poisoned flit of packet %0d at beat %0d is no tail",
@@ -419,8 +424,10 @@ class kz_tb_scoreboard;
   // The rest of a packet whose tail was not sent is discarded at the sender
   function void count_drain(int node, int link_end, int unsigned id, int shown, bit was_broken);
     int rest;
-    if (!packets.exists(id) || in_reset.exists(node)) return;
-    rest = packets[id].length - shown;
+    if (in_reset.exists(node)) return;
+    if (packets.exists(id)) rest = packets[id].length - shown;
+    else if (lost_length.exists(id)) rest = lost_length[id] - shown;
+    else return;
     if (rest < 1) rest = 1;
     drains++;
     expect_count(node, ExpectDrain, 1, 1);
@@ -538,7 +545,7 @@ class kz_tb_scoreboard;
       drain_id[link_end][lane] = 0;
       if (id == 0) continue;
       open_id[link_end][lane] = 0;
-      if (!packets.exists(id)) continue;
+      if (!packets.exists(id) && !lost_length.exists(id)) continue;
       count_drain(node, link_end, id, open_beat[link_end][lane], open_broken[link_end][lane]);
       mark_broken(id, 1'b0);
       drain_id[link_end][lane] = id;
