@@ -172,14 +172,14 @@ class kz_tb_epoch_monitor;
   // Open packets on the link and heads about to use it may be lost
   function void on_link_dropped(int index, int port);
     int node = sb.node_of[index];
-    int far = topo.neighbour(node, port);
+    int far_node = topo.neighbour(node, port);
     int link_end = index * kz_pkg::NumNetPorts + port - 1;
     int unsigned now = kz_tb_pkg::net_vif.cycle;
     for (int lane = 0; lane < kz_pkg::NumLanes; lane++) mark(sb.open_id[link_end][lane]);
     foreach (sb.packets[id]) begin
       kz_tb_packet packet = sb.packets[id];
       if (packet.state != PacketInFlight) continue;
-      if (packet.at_node == node || (packet.at_node == far && packet.by_link &&
+      if (packet.at_node == node || (packet.at_node == far_node && packet.by_link &&
                                      packet.arrive_cycle + 2 >= now))
         maybe_lost[id] = 1;
     end
@@ -1454,7 +1454,7 @@ class kz_tb_tests_epoch extends kz_tb_tests;
 
   // A control head held at A for its credit when link A-B drops is released from the count
   task link_drop_during_drain();
-    int a, b, far;
+    int a, b, far_node;
     int members[$];
     int old_bank[int];
     kz_fw_tables next;
@@ -1464,23 +1464,23 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     start_epoch(1, 1, -1, 1);
     wait_idle_firmware();
     fw.busy = 1;
-    if (!forced_route(fw.current, a, b, far)) begin
+    if (!forced_route(fw.current, a, b, far_node)) begin
       kz_tb_pkg::tb_error("link_drop_during_drain: no forced two-hop route");
       return;
     end
-    $display("link_drop_during_drain: A %03h B %03h next hop %03h", a, b, far);
+    $display("link_drop_during_drain: A %03h B %03h next hop %03h", a, b, far_node);
     env.apb[env.index(b)].write_checked(kz_pkg::RegThreshold, 32'd4000);
 
-    // far's mailbox fills and one more message from B waits in its control slot
-    fw.routers[far].mailbox_paused = 1;
-    repeat (kz_pkg::KzDefaultCfg.MailboxDepth + 1) send_message(b, far);
+    // The next router's mailbox fills and one more message from B waits in its control slot
+    fw.routers[far_node].mailbox_paused = 1;
+    repeat (kz_pkg::KzDefaultCfg.MailboxDepth + 1) send_message(b, far_node);
     env.wait_cycles(200);
 
     // Arm everywhere, commit all but A, send P from A, then commit A
     next = fw.compute();
     arm_all_commit_but(next, '{a}, members, old_bank);
     serial = monitor.next_serial;
-    send_message(a, far);
+    send_message(a, far_node);
     env.wait_cycles(100);
     fw.commit_router(a, old_bank[a] ^ 1);
     env.wait_cycles(50);
@@ -1495,8 +1495,8 @@ class kz_tb_tests_epoch extends kz_tb_tests;
       kz_tb_pkg::tb_error($sformatf("link_drop_during_drain: DRAIN of A %08h before the drop, %08h after",
                                     drain_before, drain_after));
 
-    // far's mailbox is read again, P leaves B, and the check passes
-    fw.routers[far].mailbox_paused = 0;
+    // The next router's mailbox is read again, P leaves B, and the check passes
+    fw.routers[far_node].mailbox_paused = 0;
     fw.drain_check(fw.epoch, members, old_bank, passed);
     if (!passed) kz_tb_pkg::tb_error("link_drop_during_drain: the drain check did not pass");
     else fw.retire_all(members, old_bank);

@@ -251,10 +251,10 @@ module tb_firmware;
   // Hop distances over built links between live nodes, Floyd-Warshall
   function automatic void all_distances(kz_topology net, bit live_only, ref int hop_count[int]);
     int count = net.nodes.size();
-    int far = 1 << 20;
+    int far_node = 1 << 20;
     hop_count.delete();
     for (int i = 0; i < count; i++)
-      for (int j = 0; j < count; j++) hop_count[i*count+j] = (i == j) ? 0 : far;
+      for (int j = 0; j < count; j++) hop_count[i*count+j] = (i == j) ? 0 : far_node;
     for (int i = 0; i < count; i++)
       for (int port = 1; port <= 6; port++) begin
         int other = net.neighbour(net.nodes[i], port);
@@ -597,7 +597,7 @@ module tb_firmware;
     check(!net.link_ok(0, 5), "absent link is not ok");
     check(net.minimal_ports(0, net.node_id(2, 1, 0)) == 6'b000111, "tie at k/2 gives both");
     net.fail_link(net.node_id(1, 1, 0), 2);
-    check(!net.link_ok(net.node_id(0, 1, 0), 1), "failed link is down at the far end");
+    check(!net.link_ok(net.node_id(0, 1, 0), 1), "failed link is down at the far_node end");
     check(net.link_ok(net.node_id(0, 1, 0), 2), "other links stay up");
     net.fail_node(net.node_id(2, 2, 0));
     check(!net.link_ok(net.node_id(2, 1, 0), 3), "link into a dead node is down");
@@ -1193,7 +1193,7 @@ module tb_firmware;
     kz_fw_tables t;
     kz_pkg::kz_header_t header;
     bit [127:0] flit;
-    int home = net.node_id(0, 0, 0), reporter = net.node_id(1, 0, 0), far = net.node_id(2, 1, 0);
+    int home = net.node_id(0, 0, 0), reporter = net.node_id(1, 0, 0), far_node = net.node_id(2, 1, 0);
     int port;
 
     bring_up_fakes(net, firmware, log, regs, t);
@@ -1223,13 +1223,13 @@ module tb_firmware;
     end
 
     // A routed message for another node is sent on routed, with the same payload
-    header.dest = kz_pkg::node_t'(far);
+    header.dest = kz_pkg::node_t'(far_node);
     flit[47:0] = header;
     flit[127:48] = {kz_fw_message::test_payload(7, reporter)};
     regs[reporter].rx.push_back(flit);
     firmware.service_mailbox(reporter);
     firmware.flush_tx(reporter);
-    check(regs[reporter].tx_sent.size() == 1 && regs[reporter].tx_sent[0] == 32'(far) &&
+    check(regs[reporter].tx_sent.size() == 1 && regs[reporter].tx_sent[0] == 32'(far_node) &&
           regs[reporter].tx_payload[0] == flit[127:48], "routed message forwarded routed");
 
     // An ejected one goes hop by hop over links firmware believes are up
@@ -1238,23 +1238,23 @@ module tb_firmware;
     regs[reporter].rx.push_back(flit);
     firmware.service_mailbox(reporter);
     firmware.flush_tx(reporter);
-    port = firmware.next_port(reporter, far);
+    port = firmware.next_port(reporter, far_node);
     check(port != 0 && port != kz_pkg::PortXPlus, "next hop avoids the reported link");
     check(regs[reporter].tx_sent.size() == 2 &&
-          regs[reporter].tx_sent[1] == 32'((1 << 16) | (port << 12) | far),
+          regs[reporter].tx_sent[1] == 32'((1 << 16) | (port << 12) | far_node),
           $sformatf("ejected message forwarded to the neighbour on port %0d, command %08h", port,
                     regs[reporter].tx_sent.size() > 1 ? regs[reporter].tx_sent[1] : 0));
 
     // A message for this node ends in the inbox
-    header.dest = kz_pkg::node_t'(far);
+    header.dest = kz_pkg::node_t'(far_node);
     header.eject_cause = kz_pkg::EjectNone;
     flit[47:0] = header;
-    regs[far].rx.push_back(flit);
-    firmware.service_mailbox(far);
+    regs[far_node].rx.push_back(flit);
+    firmware.service_mailbox(far_node);
     check(firmware.inbox.size() == 2 && firmware.inbox[1].serial() == 7 &&
-          firmware.inbox[1].origin() == reporter && firmware.inbox[1].node == far,
+          firmware.inbox[1].origin() == reporter && firmware.inbox[1].node == far_node,
           "message delivered with its serial and origin");
-    check(regs[far].tx_sent.size() == 0, "nothing forwarded from the destination");
+    check(regs[far_node].tx_sent.size() == 0, "nothing forwarded from the destination");
   endtask
 
   initial begin
