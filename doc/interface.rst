@@ -3,10 +3,12 @@ Kolwezi-RTR interface specification
 
 Kolwezi-RTR is a seven-port wormhole router for a 3D torus of up to 16 x 16 x 16
 nodes. Six network ports face link-layer controllers, and port 0 faces the local
-node through AXI4-Stream. Each network port carries an adaptive virtual channel,
-an escape virtual channel and a one-slot control lane, all with credit flow
-control. This page gives everything that is visible at the ports and registers.
-Unit internals are described in "Kolwezi-RTR microarchitecture".
+node through AXI4-Stream and an APB register block. Each network port carries an
+adaptive virtual channel, an escape virtual channel and a one-slot control lane,
+all with credit flow control. Firmware exchanges one-flit control messages over
+the control lane through a mailbox in the registers. This page gives everything
+that is visible at the ports and registers. Unit internals are described in
+"Kolwezi-RTR microarchitecture".
 
 The routing algorithm is Detour-UD, from "Dynamic Fault-Tolerance of an Adaptive
 Router for Parallel Computers", section 3. Packets route minimal and fully
@@ -35,8 +37,8 @@ sizes.
    * - ``ControlDepth``
      - 1
      - control lane buffer per input port
-   * - ``EgressAdaptiveDepth``, ``EgressEscapeDepth``, ``EgressControlDepth``
-     - 16, 10, 1
+   * - ``EgressAdaptiveDepth``, ``EgressEscapeDepth``
+     - 16, 10
      - egress buffers toward the local node
    * - ``LinkHoldCycles``
      - 32
@@ -44,6 +46,12 @@ sizes.
    * - ``LinkSettleCycles``
      - 16
      - further cycles before the port sends flits or credits
+   * - ``MailboxDepth``
+     - 4
+     - mailbox receive FIFO, in control flits
+   * - ``EventDepth``
+     - 16
+     - event FIFO entries
    * - ``DetourTable``
      - 1
      - 0 removes the detour table (12-bit entries, region flag ignored)
@@ -116,7 +124,7 @@ index ``i`` of the ``net_*`` ports is network port ``i+1``.
    * - ``irq_o``
      - out
      - logic
-     - interrupt, held low in this release
+     - interrupt, active high, from a register
 
 Flits
 -----
@@ -148,9 +156,10 @@ A flit (``kz_flit_t``) has these fields.
      - 128
      - header and payload on a head flit, payload otherwise
 
-A packet is 1 to 9 flits on one lane. The head flit carries the header in data
-bits 47:0 and payload above it. The router rewrites only the hop count, the
-phase, the epoch and the ejection cause, and never touches payload or body flits.
+A packet is 1 to 9 flits on one lane, and a control message is one flit. The
+head flit carries the header in data bits 47:0 and payload above it. The router
+rewrites only the hop count, the phase, the epoch and the ejection cause, and
+never touches payload or body flits.
 
 .. list-table::
    :header-rows: 1
@@ -185,7 +194,11 @@ phase, the epoch and the ejection cause, and never touches payload or body flits
    * - 41:40
      - ``eject_cause``
      - why the packet was ejected (0 none, 1 lost escape path, 2 escape timeout)
-   * - 47:42
+   * - 44:42
+     - ``nbr_port``
+     - output port (1 to 6) of a neighbour control message at the router that
+       sent it, 0 otherwise
+   * - 47:45
      - reserved
      - written as 0 at injection and carried unchanged
 
@@ -199,11 +212,15 @@ network port. The credit round trip is about 2L + 6 cycles for a link latency of
 L, so with L from 4 to 6 the adaptive lane runs at full rate, one escape lane
 reaches 10/18 to 10/14 of the link and the control lane one flit per round trip.
 
+Port 0's output lanes count the egress buffers (16 adaptive, 10 escape) and
+the mailbox receive FIFO (``MailboxDepth`` control flits).
+
 The link layer raises and drops ``link_up`` at both ends. The two ends may see a
 change up to 8 cycles apart (the specification's maximum skew), and every drop
 must be seen at both ends. The link layer holds ``link_up`` low at both ends
 while either end's ``net_ready_o`` is low. Flits and credits in flight when a link
-drops are lost.
+drops are lost, and the router closes the packets that a drop cuts as described
+under Link faults.
 
 A port ignores flits and credits on its link until ``link_up`` has been high for
 more than ``LinkHoldCycles`` cycles without a break, and it sends flits and
@@ -226,9 +243,10 @@ is returned, because the sender had none).
 Routing
 -------
 
-Route compute gives each head a set of candidate (output port, lane) pairs. The
-allocator picks one at the last moment, among live outputs, preferring the one
-with the most credits.
+Route compute gives each head a set of candidate (output port, lane) pairs. Only
+outputs whose port is sending are candidates. The allocator picks one at the
+last moment, among outputs that are still sending, preferring the one with the
+most credits.
 
 1. A head whose destination is this node goes to port 0 on the lane it arrived
    on. This is checked first on every lane, and such a head is never counted as
@@ -237,43 +255,87 @@ with the most credits.
    the escape lane (below). A budget of 0 disables this.
 3. An adaptive head at a router inside a fault region (the current bank's
    region flag) takes the detour mask of the current bank's entry for its
-   destination, masked by live links, on the adaptive lane. An empty set leaves
-   it waiting for the deadlock detector.
+   destination, masked by the live links, on the adaptive lane. When that set
+   is empty, the head waits for the deadlock detector.
 4. Any other adaptive head takes every minimal direction in each dimension on the
-   adaptive lane, both directions when the offset is exactly k/2. A dimension
-   with radix 1 is absent.
-5. An escape or control head takes the up*/down* entry of the live bank whose
-   epoch equals its stamp. In the up phase the up and down masks are legal, in
-   the down phase only the down mask. Taking a port of the down mask sets the
-   phase bit as the head leaves. The packet keeps its lane.
+   adaptive lane, both directions when the offset is exactly k/2, masked by the
+   live links. A dimension with radix 1 is absent. When no minimal direction is
+   live, the head keeps every minimal direction and leaves as soon as one of
+   them comes up, or is recovered by the deadlock detector.
+5. An escape head takes the up*/down* entry of the bank it is bound to (see
+   Tables and epochs). In the up phase the up and down masks are legal, in the
+   down phase only the down mask, and the legal set is masked by the live links.
+   Taking a port of the down mask sets the phase bit as the head leaves. The
+   packet keeps its lane.
+6. A control head follows the control-message rules below.
 
 Recovery routes an adaptive head with the current bank's up*/down* entry on the
-escape lane, in the up phase. The bank and epoch read are kept with the packet,
-so the epoch stamp and the phase come from the same bank even if a commit lands
-before the head leaves. The packet stays on escape lanes to its destination.
+escape lane, in the up phase, and binds it to that bank. The bank and epoch read
+are kept with the packet, so the epoch stamp and the phase come from the same
+bank even if a commit lands before the head leaves. The packet stays on escape
+lanes to its destination. An adaptive head is never recovered on the spot for
+lack of a live output, because every link is down for a while after enable.
 
 A head that goes through a table lookup whose destination is marked in the
 dead-node bitmap is discarded at the input port, one flit per cycle, and counted.
-An escape head with no legal live output, or whose epoch matches no live bank, or
-a recovering head with no current bank, is ejected to port 0 with the lost escape
-path cause, and counted as an ejection.
+An escape or control head with no legal live output, an escape or control head
+that needs a table and is bound to no bank, and a recovering head with no current
+bank are ejected to port 0 with the lost escape path cause and counted as
+ejections. An ejected escape packet leaves on egress, and an ejected control flit
+goes to the mailbox.
 
 The header is rewritten as a head leaves on a network port. The hop count is
-incremented (saturating at 255), the phase bit is set when the port was in the down mask, and the
-epoch is replaced by the route's epoch for packets routed by a table on the
-escape or control lane.
+incremented (saturating at 255), the phase bit is set when the port was in the
+down mask, and the epoch is replaced by the route's epoch for packets routed by a
+table on the escape or control lane. An ejected head gets its cause written.
+
+Control messages
+~~~~~~~~~~~~~~~~
+
+A control head is routed by the first of these rules that applies.
+
+1. Its destination is this node. It goes to port 0, which delivers it to the
+   mailbox.
+2. It has the neighbour bit set and arrived on a network port. It goes to the
+   mailbox.
+3. It has the neighbour bit set and came from port 0. It leaves on the port
+   named in ``nbr_port`` on the control lane, without a table lookup and without
+   being bound. When that port is not sending, or ``nbr_port`` is outside 1 to
+   6, it goes to the mailbox as an ejection with the lost escape path cause.
+4. It arrived on a network port in the build without the control relay. It goes
+   to the mailbox, and firmware forwards it.
+5. Otherwise it takes the escape entry of its bound bank on the control lane,
+   as an escape head does. With no legal live output, or bound to no bank, it
+   goes to the mailbox as an ejection with the lost escape path cause.
+
+Because rule 1 comes first, a neighbour message whose destination field names
+the sending node stays in that node's mailbox.
+
+Escape timeout during an epoch change
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While a bank is loaded or draining, escape and control heads are counted as
+blocked like adaptive heads (see Deadlock detection). A head that reaches the
+threshold is ejected to port 0 with the escape timeout cause and keeps its lane
+and its binding. An escape packet then leaves on egress for reinjection, and a
+control flit goes to the mailbox. Each timeout counts in ``CNT_TIMEOUT``.
+Outside an epoch change escape and control heads do not time out.
 
 Deadlock detection
 ------------------
 
-Each adaptive input lane has a blocked counter. It counts the cycles in which its
-front packet's head has a route on the adaptive lane, is not routed to port 0,
-and gets no switch grant. A head already recovered onto the escape lane is not
-counted. Any grant and any new front packet clear it. When it has reached the
-threshold and the head gets no grant in that cycle, the head is recovered, any
-output lane it had been allocated is released, and the counter clears. A head
-never leaves on one lane while its packet is recovered onto another. A threshold
-of 0 disables recovery.
+Each input lane has a blocked counter. It counts the cycles in which its front
+packet's head has a route on the lane's own lane, is not routed to port 0, and
+gets no switch grant. The escape and control counters count only while a bank is
+loaded or draining. A head already recovered onto the escape lane is not counted
+on the adaptive lane. Any grant, any new front packet and any cycle without these
+conditions clear the counter. When it has reached the threshold and the head gets
+no grant in that cycle, an adaptive head is recovered, and an escape or control
+head is ejected with the timeout cause. Any output lane the head had been
+allocated is released, and the counter clears. With a threshold of *T*, a head
+blocked from cycle *c* on is taken in cycle *c* + *T*. A head never leaves on
+one lane while its packet is recovered onto another. A threshold of 0 disables
+both recovery and the timeout.
 
 Allocation and ordering
 -----------------------
@@ -284,9 +346,86 @@ input port picks the lane it offers to the outputs. An adaptive request that
 keeps losing that pick is offered at least once every 16 cycles, and the output's
 round-robin then serves it among the other input ports.
 An output lane belongs to one packet from its head's allocation until its tail's
-switch grant, so flits of two packets never interleave on one lane, and packets
-that take the same output lane leave in the order they were allocated. Packets on
-different lanes or outputs have no ordering.
+switch grant, or until the head is handed back for rerouting, so flits of two
+packets never interleave on one lane, and packets that take the same output lane
+leave in the order they were allocated. Packets on different lanes or outputs
+have no ordering.
+
+Link faults
+-----------
+
+A link drop cuts the packets that cross it. The router closes each packet cut
+on its side of the link, and a packet therefore always ends with a tail,
+poisoned when flits were lost. What it discards is counted. A network port stops receiving and sending
+in the cycle after ``link_up`` falls. Port 0 does the same in the cycle after
+``CTRL.enable`` clears.
+
+Receive side
+~~~~~~~~~~~~
+
+In the cycle after a port stops receiving, each lane of that port with an open
+packet closes it. When the lane still holds a flit of that packet that has not
+been switched, the last such flit becomes a poisoned tail. Otherwise the lane
+adds a poisoned tail with data 0 behind the flits already switched, which takes
+no buffer slot and returns no credit. Each closed packet counts once in
+``CNT_TRUNCATE``. A packet from port 0 that was waiting for its tail becomes
+complete with the poisoned tail. The packet then moves on like any other and is
+discarded whole at its destination's egress. Flits of the cut packet that
+arrive after the port receives again are link protocol errors.
+
+Transmit side
+~~~~~~~~~~~~~
+
+When a port stops sending in cycle *d*, a packet whose head has already been
+switched toward it is drained. Its output lane is marked at the end of cycle *d*
+and stays marked until the packet's tail has been switched, even when the link
+sends again meanwhile. This keeps headless flits off fresh credits. The
+remaining flits are switched from cycle *d*\ +1 on without credits and discarded
+at the output register. The flit in the output register in cycle *d* is not
+sent, and a flit crossing the switch in cycle *d* is discarded in cycle *d*\ +1.
+Each discarded flit counts in ``CNT_DRAIN_FLIT``, and each discarded tail in
+``CNT_DRAIN``, which counts a drained packet once. While the port is not
+sending, only drained packets are switched toward it.
+
+A head that holds an output lane on a port that is not sending and has not been
+switched is handed back to route compute, and the output lane is free from the
+next cycle. The same happens to a routed escape or control head without an
+output lane whose candidate ports have all stopped sending, unless it goes to
+port 0. An adaptive head in that state waits and is counted as blocked. Route compute
+runs again for it with the links live at that time, ahead of heads that wait for
+their first route. Escape and control heads look up their bound bank again, and
+a recovered head looks up its escape route again in the bank it is bound to. A
+head is not handed back in a cycle in which it is granted, and a handback goes
+before a recovery or a timeout of the same head in the same cycle. Escape and
+control heads therefore do not wait on a dead output. They leave on another legal
+output or are ejected as a lost escape path.
+
+The table lists what a drop loses and where it is counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Traffic
+     - Outcome
+     - Counted in
+   * - flits on the link
+     - lost, and the receiving router closes their packet
+     - ``CNT_TRUNCATE`` at the receiver
+   * - credits on the link
+     - lost, and the sender's credit counters restart from zero
+     -
+   * - packet being received
+     - closed with a poisoned tail and discarded at its destination
+     - ``CNT_TRUNCATE``, then ``CNT_POISON`` at the destination
+   * - packet being sent
+     - its remaining flits are discarded
+     - ``CNT_DRAIN`` and ``CNT_DRAIN_FLIT``
+   * - head allocated to the port but not switched
+     - routed again, nothing lost
+     -
+   * - escape and control heads waiting for a credit of the port
+     - released from the resident counts
+     - the bank's event counter in ``DRAIN0`` or ``DRAIN1``
 
 Latency and throughput
 ----------------------
@@ -323,8 +462,10 @@ held. TUSER has two bits.
 
 The router fills in the header of each new packet. The source is this node
 unless ``reinject`` is set, in which case the sender's source field is kept. The
-hop count, phase, ejection cause and the neighbour and control bits are cleared,
-the epoch is the current bank's epoch, and ``reinject`` is copied from TUSER.
+hop count, phase, ejection cause, the neighbour and control bits, ``nbr_port``
+and the reserved bits are cleared, the epoch is the current bank's epoch, and
+``reinject`` is copied from TUSER. A beat accepted in cycle *a* is written only
+if ``CTRL.enable`` is still set in cycle *a*\ +1.
 
 A packet is dropped at ingress, all its beats accepted up to TLAST, when its
 destination has a coordinate at or above that dimension's radix (bad injection)
@@ -338,12 +479,35 @@ poisoned tail before it starts the new one, and counts a bad injection.
 A packet from port 0 requests an output only once its tail is in the local input
 buffer, so a sender that pauses in mid-packet holds nothing outside its own node.
 
-Egress (AXI4-Stream master) is store-and-forward per lane. A packet is presented
-only when its tail is buffered, and then streams without a gap caused by the
-network. Packets of different lanes are presented whole, round-robin. A poisoned
-packet is discarded inside the router and counted. TDATA carries the flit data
-including the rewritten header. TUSER has five bits. ``first`` is set on the
-first beat only, and the other fields are held on every beat of the packet.
+Throttling and the mailbox
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+While a bank is loaded or draining, the first beat of a new packet (``first``
+set, ``reinject`` clear) is accepted only ``THROTTLE_GAP`` or more cycles after
+the previous such beat was accepted. The gap is measured from each accepted
+first beat of a new packet, outside an epoch change too and also when the packet
+is then dropped, and it therefore holds across the start of a change. TREADY
+for a first beat depends on that beat's TUSER. A throttled first beat sees
+TREADY low while a reinjected one can be accepted. A write to ``THROTTLE_GAP`` applies from
+the next new packet on. A gap of 0 turns throttling off. Reinjected packets and
+mailbox messages are not throttled.
+
+A mailbox message enters the control lane of port 0's input from the same input
+stage as ingress, in a cycle in which ingress writes nothing. While a message
+that has a credit waits, TREADY is low for a cycle. The message is taken within
+two cycles at the cost of one ingress bubble.
+
+Egress
+~~~~~~
+
+Egress (AXI4-Stream master) is store-and-forward per lane, for the adaptive and
+escape lanes. Control-lane flits go to the mailbox instead. A
+packet is presented only when its tail is buffered, and then streams without a
+gap caused by the network. Packets of the two lanes are presented whole,
+round-robin. A poisoned packet is discarded inside the router and counted. TDATA
+carries the flit data including the rewritten header. TUSER has five bits.
+``first`` is set on the first beat only, and the other fields are held on every
+beat of the packet.
 
 .. list-table::
    :header-rows: 1
@@ -353,7 +517,7 @@ first beat only, and the other fields are held on every beat of the packet.
      - Meaning
    * - 4
      - ``first``
-     - first beat of a packet; a user holding an unfinished packet drops it
+     - first beat of a packet. A user holding an unfinished packet drops it.
    * - 3
      - ``reinject``
      - the packet was ejected here for reinjection (its destination is another node)
@@ -362,24 +526,160 @@ first beat only, and the other fields are held on every beat of the packet.
      - ejection cause from the header
    * - 0
      - ``control``
-     - the packet arrived on the control lane
+     - always 0
 
-The local node must accept egress traffic regardless of its own ingress progress.
-A user that reinjects ejected packets must keep storage for them that does not
-depend on ingress. The worst-case amount is part of the reinjection work that is
-not built in this release.
+Reinjection
+~~~~~~~~~~~
+
+An ejected packet leaves on egress with TUSER ``reinject`` set and its cause.
+The user sends it again on ingress with TUSER ``reinject`` set. The router keeps
+its source field and counts it in ``CNT_REINJECT`` when its head is written into
+the local input lane.
+
+The router does not wait for reinjection before it ejects more packets. Escape
+heads from other nodes keep arriving and being ejected while a path stays lost,
+and timeout ejections go on for as long as the epoch change lasts. No finite
+amount of storage follows from the router's side alone. Egress
+delivers at most one flit per cycle. The input lanes can hold 7 x (16 + 10) =
+182 flits that may be ejected, and egress holds 26 more. The local node must
+follow these rules.
+
+* Accept egress traffic without ever depending on ingress progress.
+* Keep ejected packets in storage that does not depend on ingress, sized for one
+  flit per cycle over the longest time reinjection may be blocked.
+* When that storage is full, drop further ejected packets rather than stall
+  egress. They have already been counted in ``CNT_EJECT`` or ``CNT_TIMEOUT``.
+
+Control messages and the mailbox
+--------------------------------
+
+Firmware sends and receives one-flit control messages through the mailbox. A
+message travels on the control lane and is routed as described under Routing.
+Control-lane flits that leave the router on port 0 go into the mailbox, not to
+egress.
+
+Firmware writes the payload into ``MBOX_TX_DATA0`` to ``MBOX_TX_DATA2`` and
+then writes ``MBOX_TX_CMD``, which loads the message into the mailbox's one-flit
+transmit register. The message enters the control lane of port 0's input, and
+the register is free again once port 0 has taken it. The flit is a head and a
+tail on the control lane, not poisoned, with this data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Value
+   * - 11:0
+     - ``dest``
+     - ``MBOX_TX_CMD`` destination
+   * - 23:12
+     - ``src``
+     - this node
+   * - 31:24, 32
+     - ``hops``, ``phase``
+     - 0
+   * - 36:33
+     - ``epoch``
+     - the current epoch in the cycle port 0 takes the flit (0 without a
+       current bank)
+   * - 37
+     - ``control``
+     - 1
+   * - 38
+     - ``neighbour``
+     - ``MBOX_TX_CMD`` neighbour bit
+   * - 39, 41:40
+     - ``reinject``, ``eject_cause``
+     - 0
+   * - 44:42
+     - ``nbr_port``
+     - ``MBOX_TX_CMD`` port for a neighbour message, 0 otherwise
+   * - 47:45
+     - reserved
+     - 0
+   * - 79:48
+     - payload
+     - ``MBOX_TX_DATA0``
+   * - 111:80
+     - payload
+     - ``MBOX_TX_DATA1``
+   * - 127:112
+     - payload
+     - ``MBOX_TX_DATA2`` bits 15:0
+
+``MBOX_STATUS`` bit 0 (TX busy) is set while the transmit register holds a
+message, and also for the one cycle in which a pending fault report claims the
+free register before it loads. A write to ``MBOX_TX_CMD`` is refused with
+PSLVERR, and sends nothing, when TX busy is set in its access cycle, while the
+router is disabled, or when the neighbour bit is set with a port outside 1 to 6.
+An accepted send reaches the mailbox in the next cycle and loads even if a
+report claimed the register in between. The report waits, and an accepted
+message is not lost to a report. Clearing ``CTRL.enable`` empties the
+transmit register, and a message that port 0 had not taken is lost.
+
+Fault reports
+~~~~~~~~~~~~~
+
+With ``FAULT_REPORT`` enabled and the router enabled, a network port that stops
+sending queues a link-down report, and a port that starts sending queues a
+link-up report. Sending is the "port sending" bit of ``LINK_STATUS``. A port
+has one pending report of each kind. Reports go out from the transmit register
+when firmware has nothing to send, ports in round-robin order. When both kinds
+are pending for a port, the kind that matches the present link state goes
+last, and the last report of a port gives its present state. Link edges while
+reports are off are not reported later. Links already sending when reports are
+turned on send nothing. Clearing ``FAULT_REPORT`` enable or
+``CTRL.enable`` drops the pending reports.
+
+A report is a control message to the ``FAULT_REPORT`` destination with the
+neighbour bit clear and this payload. All other payload bits are 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Payload bits
+     - Flit bits
+     - Field
+   * - 3:0
+     - 51:48
+     - kind, 1 link down, 2 link up
+   * - 6:4
+     - 54:52
+     - port, 1 to 6
+   * - 18:7
+     - 66:55
+     - reporting node
+
+Receiving
+~~~~~~~~~
+
+Control flits that leave on port 0 are pushed into a receive FIFO of
+``MailboxDepth`` flits, which keeps all 128 data bits of each, the header
+included, and firmware sees the source, the epoch and any ejection cause.
+``MBOX_STATUS`` gives the fill and whether a flit is there. ``MBOX_RX_DATA0``
+to ``MBOX_RX_DATA3`` show the oldest flit and read 0 when the FIFO is empty. A
+write to ``MBOX_RX_POP`` removes the oldest flit in the next cycle, and is
+refused with PSLVERR when the FIFO is empty in its access cycle. Each flit
+pushed counts in ``CNT_MAILBOX``. The FIFO keeps its flits while the router is
+disabled. A poisoned control flit is dropped before the FIFO.
+
+The free slots of the FIFO are the credits of port 0's output control lane.
+Like the egress credits, they are zero while the router is disabled, and the
+free slots are advertised one per cycle after enable rises. After that, each
+pop and each dropped poisoned flit returns one credit. A full FIFO therefore
+holds control flits back in the input control lanes.
 
 Registers
 ---------
 
 The APB4 slave decodes a 12-bit byte address. Every access takes two cycles
 except bank commands and the table and bitmap data ports, which add wait states.
-PSTRB and PPROT are ignored, so every write stores a whole word. PSLVERR is set for an
-unmapped address, an illegal field value and a refused table or bank operation,
-and such a write changes nothing. PREADY is low while the router is in reset, and
-an access whose setup phase is in the first cycle after reset completes normally.
-A counted event shows in a counter read whose access phase is at least three
-cycles later.
+PSTRB and PPROT are ignored, so every write stores a whole word. A write to a
+read-only register is ignored and a read of a write-only register returns 0,
+both without PSLVERR. A refused access answers PSLVERR and changes nothing. PREADY is low while the router is in
+reset, and an access whose setup phase is in the first cycle after reset
+completes normally.
 
 .. list-table::
    :header-rows: 1
@@ -413,22 +713,44 @@ cycles later.
      - ``THRESHOLD``
      - RW
      - 128
-     - [11:0] blocked-head threshold in cycles, 0 disables recovery
+     - [11:0] blocked-head threshold in cycles, 0 disables recovery and the
+       escape timeout
    * - 0x014
      - ``HOP_BUDGET``
      - RW
      - 64
      - [7:0] hop budget, 0 disables it
+   * - 0x018
+     - ``THROTTLE_GAP``
+     - RW
+     - 0
+     - [5:0] cycles between new local packets during an epoch change
+   * - 0x01C
+     - ``FAULT_REPORT``
+     - RW
+     - 0
+     - [11:0] destination node of fault reports, [16] report enable
    * - 0x020
      - ``BANK_CMD``
      - WO
-     - 
-     - [1:0] command (1 arm, 2 commit, 3 retire), [4] bank, [11:8] epoch, [12] region
+     -
+     - [1:0] command (1 arm, 2 commit, 3 retire), [4] bank, [11:8] epoch, [12]
+       region
    * - 0x024
      - ``BANK_STATUS``
      - RO
      - 0
      - bank 0 state [1:0], epoch [7:4], region [8]; bank 1 at [17:16], [23:20], [24]
+   * - 0x028
+     - ``DRAIN0``
+     - RO
+     - 0
+     - [7:0] resident count of bank 0, [31:8] event counter of bank 0
+   * - 0x02C
+     - ``DRAIN1``
+     - RO
+     - 0
+     - [7:0] resident count of bank 1, [31:8] event counter of bank 1
    * - 0x030
      - ``TABLE_ADDR``
      - RW
@@ -437,7 +759,7 @@ cycles later.
    * - 0x034
      - ``TABLE_DATA``
      - RW
-     - 
+     -
      - [17:12] detour, [11:6] up, [5:0] down
    * - 0x038
      - ``BITMAP_ADDR``
@@ -454,6 +776,43 @@ cycles later.
      - RO
      - 0
      - [5:0] ``link_up`` per network port, [13:8] port sending
+   * - 0x050
+     - ``MBOX_TX_DATA0``
+     - RW
+     - 0
+     - payload bits 31:0 (flit bits 79:48)
+   * - 0x054
+     - ``MBOX_TX_DATA1``
+     - RW
+     - 0
+     - payload bits 63:32 (flit bits 111:80)
+   * - 0x058
+     - ``MBOX_TX_DATA2``
+     - RW
+     - 0
+     - [15:0] payload bits 79:64 (flit bits 127:112)
+   * - 0x05C
+     - ``MBOX_TX_CMD``
+     - WO
+     -
+     - [11:0] destination, [14:12] port of a neighbour message, [16] neighbour.
+       A write sends the message.
+   * - 0x060
+     - ``MBOX_STATUS``
+     - RO
+     - 0
+     - [0] TX busy, [11:8] receive FIFO fill, [16] a received flit is waiting
+   * - 0x064 to 0x070
+     - ``MBOX_RX_DATA0`` to ``MBOX_RX_DATA3``
+     - RO
+     - 0
+     - bits 31:0, 63:32, 95:64 and 127:96 of the oldest received flit, 0 when
+       the FIFO is empty
+   * - 0x074
+     - ``MBOX_RX_POP``
+     - WO
+     -
+     - any write removes the oldest received flit
    * - 0x080
      - ``CNT_DEAD_DEST``
      - RC
@@ -483,21 +842,99 @@ cycles later.
      - ``CNT_EJECT``
      - RC
      - 0
-     - packets ejected for reinjection
+     - heads ejected with the lost escape path cause
    * - 0x098
      - ``CNT_LINK_ERROR``
      - RC
      - 0
      - link protocol errors
+   * - 0x09C
+     - ``CNT_TRUNCATE``
+     - RC
+     - 0
+     - packets closed with a poisoned tail when a port stopped receiving
+   * - 0x0A0
+     - ``CNT_DRAIN``
+     - RC
+     - 0
+     - packets drained at output ports
+   * - 0x0A4
+     - ``CNT_DRAIN_FLIT``
+     - RC
+     - 0
+     - flits discarded by drain
+   * - 0x0A8
+     - ``CNT_TIMEOUT``
+     - RC
+     - 0
+     - escape and control heads ejected by the escape timeout
+   * - 0x0AC
+     - ``CNT_REINJECT``
+     - RC
+     - 0
+     - reinjected packets written at ingress
+   * - 0x0B0
+     - ``CNT_MAILBOX``
+     - RC
+     - 0
+     - control flits pushed into the mailbox receive FIFO
+   * - 0x0C0
+     - ``EVENT_STATUS``
+     - RW
+     - 0
+     - [4:0] entries in the event FIFO (read only), [8] overflow (sticky,
+       write 1 to clear)
+   * - 0x0C4
+     - ``EVENT_DATA``
+     - RO
+     - 0
+     - oldest event entry, 0 when empty. A read removes the entry.
+   * - 0x0D0
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0
+     - [0] event FIFO not empty, [1] mailbox receive FIFO not empty, [2] error
+       (sticky, write 1 to clear). Bits 0 and 1 follow their FIFOs and cannot
+       be cleared.
+   * - 0x0D4
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - [0] event, [1] mailbox, [2] error
+
+Every other address is unmapped. These accesses are refused.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Refused when
+   * - any access
+     - the address is unmapped
+   * - write ``RADIX``
+     - a radix is 0 or above 16
+   * - write ``BANK_CMD``
+     - the command is refused (see Tables and epochs)
+   * - write ``TABLE_DATA``
+     - the bank is not free
+   * - write ``MBOX_TX_CMD``
+     - TX busy is set in the access cycle, the router is disabled, or the
+       neighbour bit is set with a port outside 1 to 6
+   * - write ``MBOX_RX_POP``
+     - the receive FIFO is empty in the access cycle
 
 Firmware changes ``NODE``, ``RADIX`` and ``HOP_BUDGET`` only while the router
 is disabled, because a buffered head is compared with ``NODE`` and
 ``HOP_BUDGET`` as it arrives.
 
-In the masks of a table entry, bit i stands for network port i+1. Counters are 32
-bits, saturate, and clear on any write. An event that arrives in the cycles of
-a clearing write may be lost with the old count. Bank states are 0 free, 1 loaded, 2
-current and 3 draining.
+In the masks of a table entry, bit i stands for network port i+1. Bank states
+are 0 free, 1 loaded, 2 current and 3 draining.
+
+Counters are 32 bits, saturate, and clear on any write. An event that happens
+in cycle *t* shows in a counter read whose access cycle is *t*\ +3 or later. A
+clearing write in access cycle *w* removes exactly what a read in cycle *w*
+would return, and keeps the events from cycle *w*\ -2 on. No event is lost or
+counted twice.
 
 Writing ``TABLE_DATA`` stores the entry at (bank, index) of ``TABLE_ADDR`` and
 then increments the index, wrapping at 4,095. The bank must be free, otherwise
@@ -513,51 +950,190 @@ Tables and epochs
 -----------------
 
 Each bank has a state, a 4-bit epoch and a region flag. Firmware writes tables
-only into a free bank, then arms it with an epoch, and commits.
+only into a free bank, arms it with an epoch, commits it, and retires the old
+bank once the packets of its epoch have left the network. The procedure of an
+epoch change and the drain check that firmware runs before a retire are given
+in "Kolwezi-RTR table epochs".
 
 .. list-table::
    :header-rows: 1
 
    * - Command
-     - Allowed when
+     - Accepted when
      - Effect
    * - Arm (bank, epoch, region)
-     - the bank is free and the other bank is free or has another epoch
-     - the bank becomes loaded with that epoch and region flag; escape packets
-       stamped with the epoch may use it from the next cycle
+     - ``CTRL.enable`` is set, the bank is free, and the other bank is free or
+       has another epoch
+     - the bank becomes loaded with that epoch and region flag
    * - Commit (bank)
-     - a bank is loaded
+     - ``CTRL.enable`` is set and a bank is loaded
      - the loaded bank becomes current and the current bank, if any, becomes
-       draining; with both banks loaded, the bank field names the one
-   * - Retire
-     - not in this release
-     - refused with PSLVERR
+       draining. With both banks loaded, the bank field names the one.
+   * - Retire (bank)
+     - the bank is draining and passes the count test below, whether or not
+       the router is enabled
+     - the bank becomes free
+   * - command code 0
+     - never
+     -
 
-A refused command changes nothing. A commit is a register update, so no port
-stalls for it. Packets injected after a commit carry the new epoch, and adaptive
-packets may carry any epoch. An escape packet is routed only by the live bank of
-its own epoch.
+A refused command answers PSLVERR and changes nothing. A bank command is taken
+by the bank logic in the first cycle of its access phase (cycle *t*) and
+completes in cycle *t*\ +1 with one wait state. The new bank states hold from
+cycle *t*\ +1, and heads bound and lookups made from that cycle see them. A
+commit is a register update, so no port stalls for it. Packets injected after
+a commit carry the new epoch, and adaptive packets may carry any epoch.
+
+An escape or control head is bound at this router in the cycle after it is
+written into an input lane, to the live bank whose epoch equals its header
+epoch, and each lookup for it reads that bank, whatever is armed or committed
+later. A bank command taken in cycle *t* therefore binds the heads written in
+cycle *t* or later by the new bank states. Adaptive heads and neighbour messages
+from port 0 are not bound. A head that matches no live bank stays unbound, and
+when it needs a table it is ejected with the lost escape path cause without a
+table read, even when a bank of its epoch is armed before its lookup. A
+recovered head is bound to the current bank in the cycle its lookup is granted,
+and takes that bank's epoch. Packets bound to a bank are counted in its resident
+count until they leave the router, and a head sent on a network port stays
+counted at the output port until its credit returns. The counting rules are in
+"Kolwezi-RTR table epochs".
+
+``DRAIN0`` and ``DRAIN1`` show the resident count and the event counter of
+bank 0 and bank 1, read together in one access. A change of the count in cycle
+*t* shows in the register from cycle *t*\ +2. The event counter adds one in
+every cycle in which the bank's count changes, whatever the number of changes
+in that cycle, and wraps at 2\ :sup:`24`. A reset clears both fields of both
+banks and frees both banks.
+
+A retire taken in cycle *t* is accepted only when the bank is draining, its
+count is zero, no change of its count happened in cycle *t*\ -1, and no
+increment of it happens in cycle *t*. The bank is free from cycle *t*\ +1.
+When a retire meets a head of its bank, the outcome follows from the cycle in
+which the head was written. A head written in cycle *t*\ -1 is bound in cycle
+*t*, and the retire is refused. A head written in cycle *t* binds to no bank.
+The retire is accepted and the head is ejected with the lost escape path
+cause.
+
+Events and interrupt
+--------------------
+
+The event FIFO keeps ``EventDepth`` entries of the events below, with the port
+they happened on and a time stamp. Firmware sees what happened and in which
+order without polling the counters. Each entry is one 32-bit word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:16
+     - time stamp, the low 16 bits of a cycle counter that is 0 in the first
+       cycle after reset
+   * - 15:12
+     - 0
+   * - 11:8
+     - port, 0 to 6, or 7 for none
+   * - 7:4
+     - 0
+   * - 3:0
+     - type
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Event
+     - Port
+   * - 1
+     - a network port stopped sending
+     - that port
+   * - 2
+     - a network port started sending
+     - that port
+   * - 3
+     - packet discarded for a dead destination
+     - the input port, 0 for ingress
+   * - 4
+     - packet closed with a poisoned tail
+     - the input port
+   * - 5
+     - packet drained
+     - the output port
+   * - 6
+     - bad injection
+     - 0
+   * - 7
+     - poisoned packet discarded at egress
+     - 0
+   * - 8
+     - recovery, after the threshold or the hop budget
+     - the input port
+   * - 9
+     - ejection, for a lost escape path or the escape timeout
+     - the input port
+   * - 10
+     - control flit pushed into the mailbox receive FIFO
+     - 7
+   * - 11
+     - refused ``BANK_CMD`` write
+     - 7
+   * - 12
+     - link protocol error
+     - the input port
+
+An event that happens in cycle *t* is stamped with the counter value of cycle
+*t*\ +1 and can be read from cycle *t*\ +3. Events wait in one pending set per
+type, and one entry moves into the FIFO per cycle, the lowest type number first
+and the lowest port within a type. An event whose type and port are already
+waiting merges into that entry. Entries of one type that wait together carry the
+stamp of the oldest of them. Each event is still counted in its counter.
+
+Reading ``EVENT_DATA`` returns the oldest entry and removes it, and reads 0
+without effect when the FIFO is empty. An entry that meets a full FIFO is
+dropped and sets the overflow bit of ``EVENT_STATUS``, unless ``EVENT_DATA`` is
+read in that cycle, in which case it is stored. Overflow stays set until it is
+written with 1, and a drop in the cycle of that write sets it again.
+
+``irq_o`` is the OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``, registered, and
+follows them one cycle later. The event and mailbox bits of ``IRQ_STATUS`` are
+levels that follow their FIFOs. The error bit is set two cycles after an event
+FIFO drop, a link protocol error or a refused ``BANK_CMD`` write, and stays set
+until it is written with 1. A new error wins over a clearing write in the same
+cycle.
 
 Enable and reset
 ----------------
 
 While ``CTRL.enable`` is low the router sends nothing, advertises no credits,
 holds TREADY low and drives ``net_ready_o`` low, so the link layer keeps every
-link down. Setting enable starts each link's hold and settle timing. Firmware
-configures the node, radices, thresholds, bitmap and tables before it sets
-enable.
+link down. Arm and commit are refused, and mailbox sends are refused. Setting
+enable starts each link's hold and settle timing. Firmware brings a router up in
+this order.
 
-A reset of the router loses everything it holds. Its ``net_ready_o`` outputs
-drop, so the link layer takes its links down at both ends and the neighbours
-count the lost traffic. After reset the router refuses AXI-Stream traffic and
-advertises no credits until firmware has configured and enabled it.
+1. Configure ``NODE``, ``RADIX``, ``THRESHOLD``, ``HOP_BUDGET``,
+   ``THROTTLE_GAP`` and ``FAULT_REPORT``.
+2. Write the tables of the current epoch whole into bank 0.
+3. Write the dead-node bitmap.
+4. Set ``CTRL.enable``.
+5. Arm bank 0 with the current epoch and commit it.
 
-Not in this release
--------------------
+Between enable and the commit the router has no live bank. An escape or
+control head that needs a table is ejected then, and so is a recovery.
 
-Link-fault handling inside the router (a poisoned tail synthesized when a link
-drops mid-packet, output drain, and re-routing of heads allocated to a link that
-drops), retire with the drain counters, control messages with the mailbox and the
-relay, injection throttling during an epoch change, the escape timeout during an
-epoch change, the event FIFO and the interrupt are not built yet. The known-issues
-list in the README tracks them.
+Clearing ``CTRL.enable`` stops all ports from the next cycle on. Packets cut on
+port 0 and on the links are closed and drained as described under Link faults.
+The mailbox transmit register is emptied and pending fault reports are dropped,
+while the receive FIFO keeps its flits.
+
+A reset loses everything the router holds, frees both banks, clears the resident
+counts, counters, event FIFO and interrupt state, and clears ``CTRL.enable``.
+While the router is in reset and until it is enabled again, ``net_ready_o`` is
+low, and no port accepts a transfer (TREADY, PREADY in reset, and credits are
+low). A router can be reset alone. The link layer then takes its links down at
+both ends, and each neighbour sees a link drop on the port that faces it. The
+neighbour closes the packets it was receiving with poisoned tails, drains the
+packets it was sending, routes again the heads allocated to that port, releases
+its held heads of that port, and sends a link-down report when its reports are
+on. Once the reset router is configured and enabled again, its links come up
+and the neighbours send link-up reports. How the router rejoins the epochs of
+the network is described in "Kolwezi-RTR table epochs".
