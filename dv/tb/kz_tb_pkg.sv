@@ -14,7 +14,7 @@ package kz_tb_pkg;
   virtual kz_tb_net_if  net_vif;
   kz_tb_scoreboard      scoreboard;
 
-  // Set by the epoch tests: sees link flits, drops and egress packets first
+  // Set by the epoch tests: takes control flits off the links and ejected packets off egress
   kz_tb_epoch_monitor   epoch_monitor;
 
   int unsigned error_count;
@@ -31,15 +31,11 @@ package kz_tb_pkg;
   bit monitors_on;
 
   function automatic void link_flit(int index, int port, kz_pkg::kz_flit_t flit);
-    if (epoch_monitor != null && monitors_on &&
-        epoch_monitor.take_link_flit(index, port, flit, net_vif.cycle))
-      return;
     if (scoreboard != null && monitors_on)
       scoreboard.on_link_flit(index, port, flit, net_vif.cycle);
   endfunction
 
   function automatic void link_dropped(int index, int port);
-    if (epoch_monitor != null) epoch_monitor.on_link_dropped(index, port);
     if (scoreboard != null) scoreboard.on_link_dropped(index, port);
   endfunction
 

@@ -1081,11 +1081,14 @@ endclass
 // Hooks of the link models for the fault model
 function automatic void fault_link_pin(int index, int port, kz_pkg::kz_flit_t flit, bit up,
                                        bit entered);
+  if (epoch_monitor != null && monitors_on && epoch_monitor.take_link_pin(index, port, flit, up))
+    return;
   if (scoreboard != null && monitors_on)
     scoreboard.on_link_pin(index, port, flit, up, entered, net_vif.cycle);
 endfunction
 
 function automatic void fault_link_arrive(int index, int port, kz_pkg::kz_flit_t flit);
+  if (epoch_monitor != null && monitors_on && epoch_monitor.takes(flit)) return;
   if (scoreboard != null && monitors_on) scoreboard.on_link_arrive(index, port, flit);
 endfunction
 

@@ -1,8 +1,8 @@
 // Network tests of epoch changes, control messages and the local interface
 
-// Sees link flits, link drops and egress packets ahead of the scoreboard. It gives the
-// scoreboard the tables of each packet's epoch, keeps control messages and poisoned flits
-// away from it, and handles ejected packets, which the local user stores and reinjects.
+// Sees link flits and egress packets ahead of the scoreboard. It keeps control messages,
+// which firmware follows, away from the scoreboard, and handles ejected packets, which the
+// local user stores and reinjects.
 class kz_tb_epoch_monitor;
   kz_tb_env env;
   kz_tb_scoreboard sb;
@@ -10,11 +10,8 @@ class kz_tb_epoch_monitor;
 
   // Tables of every epoch in use
   kz_fw_tables tables_of[int];
-  kz_route_model model_of[int];
 
-  // Packets a fault or a reset may have destroyed, and poisoned flits seen
-  bit maybe_lost[int unsigned];
-  int unsigned poisoned_flits;
+  // Packets the scoreboard found lost to faults and resets at the end of a drain
   int unsigned lost_by_faults;
 
   // Ejections and reinjections per node, since the node's last reset
@@ -26,7 +23,6 @@ class kz_tb_epoch_monitor;
   int unsigned ejected_timeout;
   int unsigned reinjected;
   int unsigned reinject_sent_at[int];
-  int unsigned escape_epoch[int unsigned];
 
   // Escape heads that left a router, for directed checks
   int watch_node = -1;
@@ -77,88 +73,47 @@ class kz_tb_epoch_monitor;
     kz_tb_pkg::tb_error(text);
   endfunction
 
+  // The scoreboard takes the newest epoch as current and keeps the older ones usable
   function void add_epoch(int epoch, kz_fw_tables tables);
     kz_route_model model = new(topo, tables);
-    int limit;
     model.detour_table = env.detour_table;
     tables_of[epoch] = tables;
-    model_of[epoch] = model;
-    limit = env.hop_budget + tables.diameter();
-    if (limit > sb.hop_limit) sb.hop_limit = limit;
+    if (!sb.epoch_models.exists(epoch) || sb.epoch_tables[epoch] != tables)
+      sb.add_epoch(tables, model, epoch);
   endfunction
 
-  function void mark(int unsigned id);
-    if (id != 0 && sb.packets.exists(id)) maybe_lost[id] = 1;
+  function bit takes(kz_pkg::kz_flit_t flit);
+    return flit.lane == kz_pkg::LaneControl;
   endfunction
 
-  // Link flits: 1 when the flit is taken here and the scoreboard must not see it
-  function bit take_link_flit(int index, int port, kz_pkg::kz_flit_t flit, int unsigned cycle);
+  // Flits at a sender's pins: 1 when the flit is a control flit, taken here
+  function bit take_link_pin(int index, int port, kz_pkg::kz_flit_t flit, bit up);
     int link_end = index * kz_pkg::NumNetPorts + port - 1;
-    int lane = int'(flit.lane);
     int node = sb.node_of[index];
+    int unsigned cycle = kz_tb_pkg::net_vif.cycle;
     kz_pkg::kz_header_t header = kz_pkg::header_of(flit.data);
     int unsigned id;
     kz_tb_packet packet;
-    int pick;
 
-    if (flit.lane == kz_pkg::LaneControl || (flit.head && header.control)) begin
+    if (takes(flit)) begin
+      if (!up) return 1;
       control_flits++;
-      if (flit.lane != kz_pkg::LaneControl || !flit.head || !flit.tail || !header.control)
-        error($sformatf("node %03h port %0d: control flit on lane %0d head %0b tail %0b control %0b",
-                        node, port, lane, flit.head, flit.tail, header.control));
+      if (!flit.head || !flit.tail || !header.control)
+        error($sformatf("node %03h port %0d: control flit head %0b tail %0b control %0b", node,
+                        port, flit.head, flit.tail, header.control));
       if (!tables_of.exists(int'(header.epoch)))
         error($sformatf("node %03h port %0d: control flit stamped with unknown epoch %0d", node,
                         port, header.epoch));
       if (trace_control) control_cycles[link_end].push_back(cycle);
       return 1;
     end
+    if (!up || !flit.head || flit.poison) return 0;
 
-    // A poisoned tail closes a packet cut by a link drop upstream
-    if (flit.poison) begin
-      poisoned_flits++;
-      mark(flit.head ? flit.data[kz_tb_packet::IdLsb+:32] : sb.open_id[link_end][lane]);
-      if (flit.tail) sb.open_id[link_end][lane] = 0;
-      return 1;
-    end
-    if (!flit.head) return 0;
-
+    // Escape departures of a watched router, and the head's time through this router
     id = flit.data[kz_tb_packet::IdLsb+:32];
     if (!sb.packets.exists(id)) return 0;
     packet = sb.packets[id];
-    if (!tables_of.exists(int'(header.epoch))) begin
-      error($sformatf("%s: stamped with unknown epoch %0d leaving %03h", packet.describe(),
-                      header.epoch, node));
-      return 0;
-    end
-
-    // An escape packet keeps its stamp from hop to hop
-    if (lane != int'(kz_pkg::LaneAdaptive) && packet.in_lane == lane && escape_epoch.exists(id) &&
-        escape_epoch[id] != header.epoch)
-      error($sformatf("%s: restamped from epoch %0d to %0d at %03h", packet.describe(),
-                      escape_epoch[id], header.epoch, node));
-
-    // Escape hops are checked against their own epoch's tables, adaptive hops against any
-    pick = int'(header.epoch);
-    if (lane == int'(kz_pkg::LaneAdaptive)) begin
-      bit recovery = packet.in_lane == int'(kz_pkg::LaneAdaptive) && sb.threshold != 0;
-      bit [20:0] legal = model_of[pick].legal_set(node, packet.dest, packet.in_lane, packet.phase,
-                                                  recovery);
-      if (!legal[port*3+lane])
-        foreach (model_of[e]) begin
-          legal = model_of[e].legal_set(node, packet.dest, packet.in_lane, packet.phase, recovery);
-          if (legal[port*3+lane]) begin
-            pick = e;
-            break;
-          end
-        end
-    end else begin
-      escape_epoch[id] = header.epoch;
-    end
-    sb.tables = tables_of[pick];
-    sb.model = model_of[pick];
-    sb.epoch = int'(header.epoch);
-
-    if (watch_node == node && lane != int'(kz_pkg::LaneAdaptive)) begin
+    if (watch_node == node && flit.lane != kz_pkg::LaneAdaptive) begin
       watch_stamps.push_back(int'(header.epoch));
       if (cycle >= watch_from && cycle < watch_until) watch_departures++;
     end
@@ -169,28 +124,9 @@ class kz_tb_epoch_monitor;
     return 0;
   endfunction
 
-  // Open packets on the link and heads about to use it may be lost
-  function void on_link_dropped(int index, int port);
-    int node = sb.node_of[index];
-    int far_node = topo.neighbour(node, port);
-    int link_end = index * kz_pkg::NumNetPorts + port - 1;
-    int unsigned now = kz_tb_pkg::net_vif.cycle;
-    for (int lane = 0; lane < kz_pkg::NumLanes; lane++) mark(sb.open_id[link_end][lane]);
-    foreach (sb.packets[id]) begin
-      kz_tb_packet packet = sb.packets[id];
-      if (packet.state != PacketInFlight) continue;
-      if (packet.at_node == node || (packet.at_node == far_node && packet.by_link &&
-                                     packet.arrive_cycle + 2 >= now))
-        maybe_lost[id] = 1;
-    end
-  endfunction
-
   // Everything the router holds, and its counters, go with a reset
   function void on_router_reset(int node);
-    foreach (sb.packets[id]) begin
-      kz_tb_packet packet = sb.packets[id];
-      if (packet.state == PacketInFlight && packet.at_node == node) maybe_lost[id] = 1;
-    end
+    sb.reset_node(node);
     lost_path_at[node] = 0;
     timeouts_at[node] = 0;
     reinjects_at[node] = 0;
@@ -199,6 +135,10 @@ class kz_tb_epoch_monitor;
     if (sb.dead_drops_at.exists(node)) sb.dead_drops_at[node] = 0;
     if (sb.ejections_at.exists(node)) sb.ejections_at[node] = 0;
     if (env.firmware.routers.exists(node)) mailbox_base[node] = env.firmware.routers[node].mailbox_reads;
+  endfunction
+
+  function void on_router_release(int node);
+    sb.release_node(node);
   endfunction
 
   function void on_inject(kz_tb_packet packet, int index, int unsigned cycle);
@@ -227,9 +167,6 @@ class kz_tb_epoch_monitor;
       return;
     end
     if (!sb.packets.exists(id) || !users[0].reinject) begin
-      if (tables_of.exists(int'(header.epoch))) sb.epoch = int'(header.epoch);
-      else error($sformatf("egress %03h: packet %0d delivered with unknown epoch %0d", node, id,
-                           header.epoch));
       sb.on_egress(index, beats, users, cycle);
       return;
     end
@@ -293,7 +230,9 @@ class kz_tb_epoch_monitor;
     packet.by_link = 0;
     packet.at_node = node;
     packet.recovered_at = -1;
-    escape_epoch.delete(packet.id);
+    void'(sb.fate_of(packet.id));
+    sb.fates[packet.id].epoch = -1;
+    sb.fates[packet.id].exposed_at = -1;
     reinject_sent_at[node]++;
     env.ingress[index].store(packet);
   endfunction
@@ -359,19 +298,19 @@ class kz_tb_epoch_monitor;
     return missing;
   endfunction
 
-  // Packets still to arrive, apart from those a fault may have destroyed
+  // Packets still to arrive, apart from those the scoreboard's fault model excuses
   function int unsigned outstanding();
     int unsigned count = 0;
     foreach (sb.packets[id])
-      if (sb.packets[id].state inside {PacketInFlight, PacketQueued} && !maybe_lost.exists(id))
-        count++;
+      if (sb.packets[id].state inside {PacketInFlight, PacketQueued} && !sb.excused(id)) count++;
     return count;
   endfunction
 
-  // Stop injecting and wait for every packet, then count the ones faults took
+  // Stop injecting and wait for every packet, then let the scoreboard account for the ones
+  // that faults and resets took
   task drain(int unsigned limit);
     int unsigned waited = 0;
-    int unsigned ids[$];
+    int unsigned lost_before = sb.lost;
     env.generating = 0;
     while (waited < limit) begin
       env.wait_cycles(32);
@@ -389,17 +328,10 @@ class kz_tb_epoch_monitor;
       return;
     end
     env.wait_cycles(300);
-    foreach (sb.packets[id])
-      if (sb.packets[id].state == PacketInFlight && maybe_lost.exists(id)) ids.push_back(id);
-    foreach (ids[i]) begin
-      sb.packets[ids[i]].state = PacketLost;
-      sb.lost_ids[ids[i]] = 1;
-      sb.packets.delete(ids[i]);
-      sb.lost++;
-      lost_by_faults++;
-    end
-    $display("drain: done in %0d cycles, %0d packets lost to faults, %0d poisoned flits", waited,
-             lost_by_faults, poisoned_flits);
+    sb.resolve_losses();
+    lost_by_faults += sb.lost - lost_before;
+    $display("drain: done in %0d cycles, %0d packets lost to faults and resets", waited,
+             sb.lost - lost_before);
   endtask
 endclass
 
@@ -585,6 +517,7 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     kz_tb_pkg::node_vif[i].rst_n <= 1'b0;
     env.wait_cycles(cycles);
     kz_tb_pkg::node_vif[i].rst_n <= 1'b1;
+    monitor.on_router_release(node);
   endtask
 
   task fail_link(int node, int port);
@@ -706,9 +639,9 @@ class kz_tb_tests_epoch extends kz_tb_tests;
         kz_tb_pkg::tb_error($sformatf("node %03h: POISON %0d TRUNCATE %0d DRAIN %0d LINK_ERROR %0d without a fault",
                                       node, poison, truncate, drained, link_error));
     end
-    if (poison_total > monitor.maybe_lost.size())
-      kz_tb_pkg::tb_error($sformatf("%0d poisoned packets discarded, only %0d could have been cut",
-                                    poison_total, monitor.maybe_lost.size()));
+    if (poison_total > monitor.lost_by_faults)
+      kz_tb_pkg::tb_error($sformatf("%0d poisoned packets discarded, only %0d were lost to faults",
+                                    poison_total, monitor.lost_by_faults));
     $display("counters: lost-path %0d timeout %0d (counted %0d) reinjected %0d poison %0d truncate %0d drain %0d",
              monitor.ejected_lost_path, monitor.ejected_timeout, timeout_total, monitor.reinjected,
              poison_total, truncate_total, drain_total);
@@ -785,7 +718,7 @@ class kz_tb_tests_epoch extends kz_tb_tests;
                                     entries_second));
     if (fw.changes_done != 2) kz_tb_pkg::tb_error("epoch_switch: the changes did not finish");
     finish_epoch(20000, 0);
-    if (scoreboard.lost != 0 || monitor.maybe_lost.size() != 0)
+    if (scoreboard.lost != 0)
       kz_tb_pkg::tb_error("epoch_switch: packets lost without a fault");
   endtask
 
