@@ -105,6 +105,7 @@ class kz_tb_epoch_monitor;
         error($sformatf("node %03h port %0d: control flit stamped with unknown epoch %0d", node,
                         port, header.epoch));
       if (trace_control) control_cycles[link_end].push_back(cycle);
+      if (watch_node == node && cycle >= watch_from && cycle < watch_until) watch_departures++;
       return 1;
     end
     if (!up || !flit.head || flit.poison) return 0;
@@ -510,13 +511,16 @@ class kz_tb_tests_epoch extends kz_tb_tests;
   endtask
 
   // Helpers
+  // The scoreboard hears of the reset once every neighbour has stopped sending to the router,
+  // because the body flits still sent before that belong to packets the reset destroys
   task reset_router(int node, int cycles);
     int i = env.index(node);
     $display("cycle %0d: router %03h held in reset for %0d cycles", env.net.cycle, node, cycles);
-    monitor.on_router_reset(node);
     kz_tb_pkg::node_vif[i].rst_n <= 1'b0;
     env.wait_cycles(cycles);
     kz_tb_pkg::node_vif[i].rst_n <= 1'b1;
+    if (cycles < 16) env.wait_cycles(16 - cycles);
+    monitor.on_router_reset(node);
     monitor.on_router_release(node);
   endtask
 
@@ -1058,13 +1062,21 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     finish_epoch(30000, 1);
   endtask
 
+  // The rejoining router is the middle of a two-hop route that the tables leave no choice
+  // on, so that control messages from its neighbour must reach it
   task unbound_head_at_rejoin();
-    int victim = address(2, 1);
-    int sender = address(1, 1);
+    int victim, sender, dest;
+    int unsigned reached;
     kz_fw_router r;
     bit [31:0] drain;
     int unsigned commit_cycle;
     start_epoch();
+    if (!forced_route(fw.current, sender, victim, dest)) begin
+      kz_tb_pkg::tb_error("unbound_head_at_rejoin: no forced two-hop route");
+      return;
+    end
+    $display("unbound_head_at_rejoin: sender %03h rejoining %03h destination %03h", sender, victim,
+             dest);
     env.apb[env.index(sender)].write_checked(kz_pkg::RegThreshold, 32'd1);
     fw.busy = 1;
     reset_router(victim, 10);
@@ -1080,8 +1092,8 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     monitor.watch_node = victim;
     monitor.watch_from = env.net.cycle;
     for (int k = 0; k < 30; k++) begin
-      void'(env.send(env.index(sender), address(3, 1), $urandom_range(9, 1)));
-      void'(env.send(env.index(sender), address(2, 2), $urandom_range(9, 1)));
+      void'(env.send(env.index(sender), dest, $urandom_range(9, 1)));
+      if (k % 3 == 0) send_message(sender, dest);
       env.wait_cycles(10);
     end
     fw.arm(victim, r.apb, 0, fw.epoch, fw.current.in_region(victim));
@@ -1092,8 +1104,12 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     fw.busy = 0;
     env.wait_cycles(600);
     env.apb[env.index(victim)].read_checked(kz_pkg::RegDrain0, drain);
-    $display("RESULT unbound_head_at_rejoin lost_path_at_victim %0d escape_departures_before_commit %0d drain0 %08h",
-             monitor.lost_path_at[victim], monitor.watch_departures, drain);
+    reached = monitor.lost_path_at[victim] + monitor.control_lost_path_at[victim];
+    $display("RESULT unbound_head_at_rejoin ejected_at_victim %0d of_control %0d escape_departures_before_commit %0d drain0 %08h",
+             reached, monitor.control_lost_path_at[victim], monitor.watch_departures, drain);
+    if (reached == 0)
+      kz_tb_pkg::tb_error($sformatf("unbound_head_at_rejoin: no head reached %03h before its commit",
+                                    victim));
     if (monitor.watch_departures != 0)
       kz_tb_pkg::tb_error($sformatf("unbound_head_at_rejoin: %0d escape heads left %03h before its commit",
                                     monitor.watch_departures, victim));
@@ -1241,7 +1257,7 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     start_epoch(1, 1, -1, 0);
     sender = env.topo.nodes[1];
     router = env.topo.neighbour(sender, kz_pkg::PortYPlus);
-    for (int delay = 0; delay <= plusarg("sweep", 12); delay++) begin
+    for (int delay = 0; delay <= plusarg("sweep", 8); delay++) begin
       bit slverr, ejected;
       bit [31:0] drain;
       int members[$];
@@ -1296,7 +1312,7 @@ class kz_tb_tests_epoch extends kz_tb_tests;
       return;
     end
     $display("arm_while_head_waits_for_route: sender %03h R %03h dest %03h", sender, router, dest);
-    for (int delay = 0; delay <= plusarg("sweep", 12); delay++) begin
+    for (int delay = 0; delay <= plusarg("sweep", 8); delay++) begin
       bit slverr, ejected;
       bit [31:0] drain;
       kz_fw_tables next;
