@@ -103,8 +103,14 @@ class kz_tb_ingress;
 
     // TVALID stays up with the same beat until it is taken
     if (valid) return;
-    // Firmware enables a router before it commits its first bank; no packet starts between
+    // Firmware enables a router before it commits its first bank; no packet starts between.
+    // A first beat that a test put on the bus itself stays there until it is taken.
     if (beat == 0 && !(kz_tb_apb::committed.exists(node) && kz_tb_apb::committed[node])) begin
+      if (vif.ingress_req.tvalid === 1'b1) begin
+        if (current == null && queue.size() > 0) current = queue.pop_front();
+        valid = current != null;
+        if (valid) return;
+      end
       vif.ingress_req <= '0;
       return;
     end
