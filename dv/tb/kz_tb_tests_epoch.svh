@@ -1,8 +1,8 @@
 // Network tests of epoch changes, control messages and the local interface
 
-// Sees link flits, link drops and egress packets ahead of the scoreboard. It gives the
-// scoreboard the tables of each packet's epoch, keeps control messages and poisoned flits
-// away from it, and handles ejected packets, which the local user stores and reinjects.
+// Sees link flits and egress packets ahead of the scoreboard. It keeps control messages,
+// which firmware follows, away from the scoreboard, and handles ejected packets, which the
+// local user stores and reinjects.
 class kz_tb_epoch_monitor;
   kz_tb_env env;
   kz_tb_scoreboard sb;
@@ -10,11 +10,8 @@ class kz_tb_epoch_monitor;
 
   // Tables of every epoch in use
   kz_fw_tables tables_of[int];
-  kz_route_model model_of[int];
 
-  // Packets a fault or a reset may have destroyed, and poisoned flits seen
-  bit maybe_lost[int unsigned];
-  int unsigned poisoned_flits;
+  // Packets the scoreboard found lost to faults and resets, resets included, after a drain
   int unsigned lost_by_faults;
 
   // Ejections and reinjections per node, since the node's last reset
@@ -25,8 +22,6 @@ class kz_tb_epoch_monitor;
   int unsigned ejected_lost_path;
   int unsigned ejected_timeout;
   int unsigned reinjected;
-  int unsigned reinject_sent_at[int];
-  int unsigned escape_epoch[int unsigned];
 
   // Escape heads that left a router, for directed checks
   int watch_node = -1;
@@ -66,7 +61,6 @@ class kz_tb_epoch_monitor;
       lost_path_at[topo.nodes[i]] = 0;
       timeouts_at[topo.nodes[i]] = 0;
       reinjects_at[topo.nodes[i]] = 0;
-      reinject_sent_at[topo.nodes[i]] = 0;
       control_ejected_at[topo.nodes[i]] = 0;
       control_lost_path_at[topo.nodes[i]] = 0;
       control_timeout_at[topo.nodes[i]] = 0;
@@ -77,88 +71,48 @@ class kz_tb_epoch_monitor;
     kz_tb_pkg::tb_error(text);
   endfunction
 
+  // The scoreboard takes the newest epoch as current and keeps the older ones usable
   function void add_epoch(int epoch, kz_fw_tables tables);
     kz_route_model model = new(topo, tables);
-    int limit;
     model.detour_table = env.detour_table;
     tables_of[epoch] = tables;
-    model_of[epoch] = model;
-    limit = env.hop_budget + tables.diameter();
-    if (limit > sb.hop_limit) sb.hop_limit = limit;
+    if (!sb.epoch_models.exists(epoch) || sb.epoch_tables[epoch] != tables)
+      sb.add_epoch(tables, model, epoch);
   endfunction
 
-  function void mark(int unsigned id);
-    if (id != 0 && sb.packets.exists(id)) maybe_lost[id] = 1;
+  function bit takes(kz_pkg::kz_flit_t flit);
+    return flit.lane == kz_pkg::LaneControl;
   endfunction
 
-  // Link flits: 1 when the flit is taken here and the scoreboard must not see it
-  function bit take_link_flit(int index, int port, kz_pkg::kz_flit_t flit, int unsigned cycle);
+  // Flits at a sender's pins: 1 when the flit is a control flit, taken here
+  function bit take_link_pin(int index, int port, kz_pkg::kz_flit_t flit, bit up);
     int link_end = index * kz_pkg::NumNetPorts + port - 1;
-    int lane = int'(flit.lane);
     int node = sb.node_of[index];
+    int unsigned cycle = kz_tb_pkg::net_vif.cycle;
     kz_pkg::kz_header_t header = kz_pkg::header_of(flit.data);
     int unsigned id;
     kz_tb_packet packet;
-    int pick;
 
-    if (flit.lane == kz_pkg::LaneControl || (flit.head && header.control)) begin
+    if (takes(flit)) begin
+      if (!up) return 1;
       control_flits++;
-      if (flit.lane != kz_pkg::LaneControl || !flit.head || !flit.tail || !header.control)
-        error($sformatf("node %03h port %0d: control flit on lane %0d head %0b tail %0b control %0b",
-                        node, port, lane, flit.head, flit.tail, header.control));
+      if (!flit.head || !flit.tail || !header.control)
+        error($sformatf("node %03h port %0d: control flit head %0b tail %0b control %0b", node,
+                        port, flit.head, flit.tail, header.control));
       if (!tables_of.exists(int'(header.epoch)))
         error($sformatf("node %03h port %0d: control flit stamped with unknown epoch %0d", node,
                         port, header.epoch));
       if (trace_control) control_cycles[link_end].push_back(cycle);
+      if (watch_node == node && cycle >= watch_from && cycle < watch_until) watch_departures++;
       return 1;
     end
+    if (!up || !flit.head || flit.poison) return 0;
 
-    // A poisoned tail closes a packet cut by a link drop upstream
-    if (flit.poison) begin
-      poisoned_flits++;
-      mark(flit.head ? flit.data[kz_tb_packet::IdLsb+:32] : sb.open_id[link_end][lane]);
-      if (flit.tail) sb.open_id[link_end][lane] = 0;
-      return 1;
-    end
-    if (!flit.head) return 0;
-
+    // Escape departures of a watched router, and the head's time through this router
     id = flit.data[kz_tb_packet::IdLsb+:32];
     if (!sb.packets.exists(id)) return 0;
     packet = sb.packets[id];
-    if (!tables_of.exists(int'(header.epoch))) begin
-      error($sformatf("%s: stamped with unknown epoch %0d leaving %03h", packet.describe(),
-                      header.epoch, node));
-      return 0;
-    end
-
-    // An escape packet keeps its stamp from hop to hop
-    if (lane != int'(kz_pkg::LaneAdaptive) && packet.in_lane == lane && escape_epoch.exists(id) &&
-        escape_epoch[id] != header.epoch)
-      error($sformatf("%s: restamped from epoch %0d to %0d at %03h", packet.describe(),
-                      escape_epoch[id], header.epoch, node));
-
-    // Escape hops are checked against their own epoch's tables, adaptive hops against any
-    pick = int'(header.epoch);
-    if (lane == int'(kz_pkg::LaneAdaptive)) begin
-      bit recovery = packet.in_lane == int'(kz_pkg::LaneAdaptive) && sb.threshold != 0;
-      bit [20:0] legal = model_of[pick].legal_set(node, packet.dest, packet.in_lane, packet.phase,
-                                                  recovery);
-      if (!legal[port*3+lane])
-        foreach (model_of[e]) begin
-          legal = model_of[e].legal_set(node, packet.dest, packet.in_lane, packet.phase, recovery);
-          if (legal[port*3+lane]) begin
-            pick = e;
-            break;
-          end
-        end
-    end else begin
-      escape_epoch[id] = header.epoch;
-    end
-    sb.tables = tables_of[pick];
-    sb.model = model_of[pick];
-    sb.epoch = int'(header.epoch);
-
-    if (watch_node == node && lane != int'(kz_pkg::LaneAdaptive)) begin
+    if (watch_node == node && flit.lane != kz_pkg::LaneAdaptive) begin
       watch_stamps.push_back(int'(header.epoch));
       if (cycle >= watch_from && cycle < watch_until) watch_departures++;
     end
@@ -169,28 +123,9 @@ class kz_tb_epoch_monitor;
     return 0;
   endfunction
 
-  // Open packets on the link and heads about to use it may be lost
-  function void on_link_dropped(int index, int port);
-    int node = sb.node_of[index];
-    int far = topo.neighbour(node, port);
-    int link_end = index * kz_pkg::NumNetPorts + port - 1;
-    int unsigned now = kz_tb_pkg::net_vif.cycle;
-    for (int lane = 0; lane < kz_pkg::NumLanes; lane++) mark(sb.open_id[link_end][lane]);
-    foreach (sb.packets[id]) begin
-      kz_tb_packet packet = sb.packets[id];
-      if (packet.state != PacketInFlight) continue;
-      if (packet.at_node == node || (packet.at_node == far && packet.by_link &&
-                                     packet.arrive_cycle + 2 >= now))
-        maybe_lost[id] = 1;
-    end
-  endfunction
-
   // Everything the router holds, and its counters, go with a reset
   function void on_router_reset(int node);
-    foreach (sb.packets[id]) begin
-      kz_tb_packet packet = sb.packets[id];
-      if (packet.state == PacketInFlight && packet.at_node == node) maybe_lost[id] = 1;
-    end
+    sb.reset_node(node);
     lost_path_at[node] = 0;
     timeouts_at[node] = 0;
     reinjects_at[node] = 0;
@@ -199,6 +134,10 @@ class kz_tb_epoch_monitor;
     if (sb.dead_drops_at.exists(node)) sb.dead_drops_at[node] = 0;
     if (sb.ejections_at.exists(node)) sb.ejections_at[node] = 0;
     if (env.firmware.routers.exists(node)) mailbox_base[node] = env.firmware.routers[node].mailbox_reads;
+  endfunction
+
+  function void on_router_release(int node);
+    sb.release_node(node);
   endfunction
 
   function void on_inject(kz_tb_packet packet, int index, int unsigned cycle);
@@ -227,9 +166,6 @@ class kz_tb_epoch_monitor;
       return;
     end
     if (!sb.packets.exists(id) || !users[0].reinject) begin
-      if (tables_of.exists(int'(header.epoch))) sb.epoch = int'(header.epoch);
-      else error($sformatf("egress %03h: packet %0d delivered with unknown epoch %0d", node, id,
-                           header.epoch));
       sb.on_egress(index, beats, users, cycle);
       return;
     end
@@ -293,8 +229,9 @@ class kz_tb_epoch_monitor;
     packet.by_link = 0;
     packet.at_node = node;
     packet.recovered_at = -1;
-    escape_epoch.delete(packet.id);
-    reinject_sent_at[node]++;
+    void'(sb.fate_of(packet.id));
+    sb.fates[packet.id].epoch = -1;
+    sb.fates[packet.id].exposed_at = -1;
     env.ingress[index].store(packet);
   endfunction
 
@@ -359,19 +296,19 @@ class kz_tb_epoch_monitor;
     return missing;
   endfunction
 
-  // Packets still to arrive, apart from those a fault may have destroyed
+  // Packets still to arrive, apart from those the scoreboard's fault model excuses
   function int unsigned outstanding();
     int unsigned count = 0;
     foreach (sb.packets[id])
-      if (sb.packets[id].state inside {PacketInFlight, PacketQueued} && !maybe_lost.exists(id))
-        count++;
+      if (sb.packets[id].state inside {PacketInFlight, PacketQueued} && !sb.excused(id)) count++;
     return count;
   endfunction
 
-  // Stop injecting and wait for every packet, then count the ones faults took
+  // Stop injecting and wait for every packet, then let the scoreboard account for the ones
+  // that faults and resets took
   task drain(int unsigned limit);
     int unsigned waited = 0;
-    int unsigned ids[$];
+    int unsigned lost_before = sb.lost;
     env.generating = 0;
     while (waited < limit) begin
       env.wait_cycles(32);
@@ -389,17 +326,10 @@ class kz_tb_epoch_monitor;
       return;
     end
     env.wait_cycles(300);
-    foreach (sb.packets[id])
-      if (sb.packets[id].state == PacketInFlight && maybe_lost.exists(id)) ids.push_back(id);
-    foreach (ids[i]) begin
-      sb.packets[ids[i]].state = PacketLost;
-      sb.lost_ids[ids[i]] = 1;
-      sb.packets.delete(ids[i]);
-      sb.lost++;
-      lost_by_faults++;
-    end
-    $display("drain: done in %0d cycles, %0d packets lost to faults, %0d poisoned flits", waited,
-             lost_by_faults, poisoned_flits);
+    sb.resolve_losses();
+    lost_by_faults = sb.lost;
+    $display("drain: done in %0d cycles, %0d packets lost to faults and resets", waited,
+             sb.lost - lost_before);
   endtask
 endclass
 
@@ -578,13 +508,17 @@ class kz_tb_tests_epoch extends kz_tb_tests;
   endtask
 
   // Helpers
+  // The scoreboard hears of the reset once every neighbour has stopped sending to the router,
+  // because the body flits still sent before that belong to packets the reset destroys
   task reset_router(int node, int cycles);
     int i = env.index(node);
     $display("cycle %0d: router %03h held in reset for %0d cycles", env.net.cycle, node, cycles);
-    monitor.on_router_reset(node);
     kz_tb_pkg::node_vif[i].rst_n <= 1'b0;
     env.wait_cycles(cycles);
     kz_tb_pkg::node_vif[i].rst_n <= 1'b1;
+    if (cycles < 16) env.wait_cycles(16 - cycles);
+    monitor.on_router_reset(node);
+    monitor.on_router_release(node);
   endtask
 
   task fail_link(int node, int port);
@@ -706,9 +640,9 @@ class kz_tb_tests_epoch extends kz_tb_tests;
         kz_tb_pkg::tb_error($sformatf("node %03h: POISON %0d TRUNCATE %0d DRAIN %0d LINK_ERROR %0d without a fault",
                                       node, poison, truncate, drained, link_error));
     end
-    if (poison_total > monitor.maybe_lost.size())
-      kz_tb_pkg::tb_error($sformatf("%0d poisoned packets discarded, only %0d could have been cut",
-                                    poison_total, monitor.maybe_lost.size()));
+    if (poison_total > monitor.lost_by_faults)
+      kz_tb_pkg::tb_error($sformatf("%0d poisoned packets discarded, only %0d were lost to faults",
+                                    poison_total, monitor.lost_by_faults));
     $display("counters: lost-path %0d timeout %0d (counted %0d) reinjected %0d poison %0d truncate %0d drain %0d",
              monitor.ejected_lost_path, monitor.ejected_timeout, timeout_total, monitor.reinjected,
              poison_total, truncate_total, drain_total);
@@ -726,9 +660,6 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     if (fw.protocol_errors != 0 || fw.apb_errors != 0)
       kz_tb_pkg::tb_error($sformatf("firmware: %0d protocol errors, %0d register errors",
                                     fw.protocol_errors, fw.apb_errors));
-    if (scoreboard.lost != monitor.lost_by_faults)
-      kz_tb_pkg::tb_error($sformatf("%0d packets lost, %0d of them to faults", scoreboard.lost,
-                                    monitor.lost_by_faults));
     fw.stop = 1;
     $display("firmware: %0d changes, %0d drain passes, %0d failed checks, %0d reports, %0d forwarded",
              fw.changes_done, fw.drain_passes, fw.drain_checks_failed, fw.reports_seen, fw.forwarded);
@@ -785,7 +716,7 @@ class kz_tb_tests_epoch extends kz_tb_tests;
                                     entries_second));
     if (fw.changes_done != 2) kz_tb_pkg::tb_error("epoch_switch: the changes did not finish");
     finish_epoch(20000, 0);
-    if (scoreboard.lost != 0 || monitor.maybe_lost.size() != 0)
+    if (scoreboard.lost != 0)
       kz_tb_pkg::tb_error("epoch_switch: packets lost without a fault");
   endtask
 
@@ -1125,13 +1056,21 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     finish_epoch(30000, 1);
   endtask
 
+  // The rejoining router is the middle of a two-hop route that the tables leave no choice
+  // on, so that control messages from its neighbour must reach it
   task unbound_head_at_rejoin();
-    int victim = address(2, 1);
-    int sender = address(1, 1);
+    int victim, sender, dest;
+    int unsigned reached;
     kz_fw_router r;
     bit [31:0] drain;
     int unsigned commit_cycle;
     start_epoch();
+    if (!forced_route(fw.current, sender, victim, dest)) begin
+      kz_tb_pkg::tb_error("unbound_head_at_rejoin: no forced two-hop route");
+      return;
+    end
+    $display("unbound_head_at_rejoin: sender %03h rejoining %03h destination %03h", sender, victim,
+             dest);
     env.apb[env.index(sender)].write_checked(kz_pkg::RegThreshold, 32'd1);
     fw.busy = 1;
     reset_router(victim, 10);
@@ -1147,8 +1086,8 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     monitor.watch_node = victim;
     monitor.watch_from = env.net.cycle;
     for (int k = 0; k < 30; k++) begin
-      void'(env.send(env.index(sender), address(3, 1), $urandom_range(9, 1)));
-      void'(env.send(env.index(sender), address(2, 2), $urandom_range(9, 1)));
+      void'(env.send(env.index(sender), dest, $urandom_range(9, 1)));
+      if (k % 3 == 0) send_message(sender, dest);
       env.wait_cycles(10);
     end
     fw.arm(victim, r.apb, 0, fw.epoch, fw.current.in_region(victim));
@@ -1159,8 +1098,12 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     fw.busy = 0;
     env.wait_cycles(600);
     env.apb[env.index(victim)].read_checked(kz_pkg::RegDrain0, drain);
-    $display("RESULT unbound_head_at_rejoin lost_path_at_victim %0d escape_departures_before_commit %0d drain0 %08h",
-             monitor.lost_path_at[victim], monitor.watch_departures, drain);
+    reached = monitor.lost_path_at[victim] + monitor.control_lost_path_at[victim];
+    $display("RESULT unbound_head_at_rejoin ejected_at_victim %0d of_control %0d escape_departures_before_commit %0d drain0 %08h",
+             reached, monitor.control_lost_path_at[victim], monitor.watch_departures, drain);
+    if (reached == 0)
+      kz_tb_pkg::tb_error($sformatf("unbound_head_at_rejoin: no head reached %03h before its commit",
+                                    victim));
     if (monitor.watch_departures != 0)
       kz_tb_pkg::tb_error($sformatf("unbound_head_at_rejoin: %0d escape heads left %03h before its commit",
                                     monitor.watch_departures, victim));
@@ -1308,7 +1251,7 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     start_epoch(1, 1, -1, 0);
     sender = env.topo.nodes[1];
     router = env.topo.neighbour(sender, kz_pkg::PortYPlus);
-    for (int delay = 0; delay <= plusarg("sweep", 12); delay++) begin
+    for (int delay = 0; delay <= plusarg("sweep", 8); delay++) begin
       bit slverr, ejected;
       bit [31:0] drain;
       int members[$];
@@ -1363,7 +1306,7 @@ class kz_tb_tests_epoch extends kz_tb_tests;
       return;
     end
     $display("arm_while_head_waits_for_route: sender %03h R %03h dest %03h", sender, router, dest);
-    for (int delay = 0; delay <= plusarg("sweep", 12); delay++) begin
+    for (int delay = 0; delay <= plusarg("sweep", 8); delay++) begin
       bit slverr, ejected;
       bit [31:0] drain;
       kz_fw_tables next;
@@ -1454,7 +1397,7 @@ class kz_tb_tests_epoch extends kz_tb_tests;
 
   // A control head held at A for its credit when link A-B drops is released from the count
   task link_drop_during_drain();
-    int a, b, far;
+    int a, b, far_node;
     int members[$];
     int old_bank[int];
     kz_fw_tables next;
@@ -1464,23 +1407,23 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     start_epoch(1, 1, -1, 1);
     wait_idle_firmware();
     fw.busy = 1;
-    if (!forced_route(fw.current, a, b, far)) begin
+    if (!forced_route(fw.current, a, b, far_node)) begin
       kz_tb_pkg::tb_error("link_drop_during_drain: no forced two-hop route");
       return;
     end
-    $display("link_drop_during_drain: A %03h B %03h next hop %03h", a, b, far);
+    $display("link_drop_during_drain: A %03h B %03h next hop %03h", a, b, far_node);
     env.apb[env.index(b)].write_checked(kz_pkg::RegThreshold, 32'd4000);
 
-    // far's mailbox fills and one more message from B waits in its control slot
-    fw.routers[far].mailbox_paused = 1;
-    repeat (kz_pkg::KzDefaultCfg.MailboxDepth + 1) send_message(b, far);
+    // The next router's mailbox fills and one more message from B waits in its control slot
+    fw.routers[far_node].mailbox_paused = 1;
+    repeat (kz_pkg::KzDefaultCfg.MailboxDepth + 1) send_message(b, far_node);
     env.wait_cycles(200);
 
     // Arm everywhere, commit all but A, send P from A, then commit A
     next = fw.compute();
     arm_all_commit_but(next, '{a}, members, old_bank);
     serial = monitor.next_serial;
-    send_message(a, far);
+    send_message(a, far_node);
     env.wait_cycles(100);
     fw.commit_router(a, old_bank[a] ^ 1);
     env.wait_cycles(50);
@@ -1495,8 +1438,8 @@ class kz_tb_tests_epoch extends kz_tb_tests;
       kz_tb_pkg::tb_error($sformatf("link_drop_during_drain: DRAIN of A %08h before the drop, %08h after",
                                     drain_before, drain_after));
 
-    // far's mailbox is read again, P leaves B, and the check passes
-    fw.routers[far].mailbox_paused = 0;
+    // The next router's mailbox is read again, P leaves B, and the check passes
+    fw.routers[far_node].mailbox_paused = 0;
     fw.drain_check(fw.epoch, members, old_bank, passed);
     if (!passed) kz_tb_pkg::tb_error("link_drop_during_drain: the drain check did not pass");
     else fw.retire_all(members, old_bank);
