@@ -6,7 +6,9 @@ requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second reading of the plan against the
 requirements added cases C1 to C5. The table keeps each failing case, its
 severity, the fix (or why there is none) and the test or run that covers it. A
-test name is given only where that test exists and exercises the case.
+test name is given only where that test exists and exercises the case. Rows D1
+to D3 were found in network test runs of the link-fault and reconfiguration
+work. That work has not had a separate review of its plan.
 
 .. list-table::
    :header-rows: 1
@@ -30,8 +32,8 @@ test name is given only where that test exists and exercises the case.
        the threshold is ejected for reinjection. Control flits carry an epoch,
        are routed by that epoch's bank, and go to the mailbox when blocked past
        the threshold during a change.
-     - Epoch message model (``make model``). The ring test needs the escape
-       timeout, which is not built yet.
+     - Epoch message model (``make model``); network tests ``two_epoch_ring``
+       and ``nodetour_two_epoch_ring``
    * - R2
      - High
      - An escape head leaves on a link that drops before its credit returns.
@@ -40,7 +42,9 @@ test name is given only where that test exists and exercises the case.
        on.
      - A link drop releases every head the output port still holds in the
        resident count and bumps the event counter.
-     - Epoch message model (``make model``). RTL not built yet.
+     - Epoch message model (``make model``); network test
+       ``link_drop_during_drain``; output port unit test ``unit_output_port``
+       (every held head released on a drop)
    * - R3
      - High
      - A link flaps while the upstream output drains a packet, and headless
@@ -52,8 +56,9 @@ test name is given only where that test exists and exercises the case.
        flits without credit are discarded and counted, and their credits
        returned.
      - Input port unit test ``unit_input_port`` (pending counters, headless
-       and no-credit discards); network test ``link_skew``. Drain is not built
-       yet.
+       and no-credit discards); allocator unit test ``unit_allocator`` (flap
+       during a drain); output port unit test ``unit_output_port`` (drop during
+       credit advertisement); network tests ``link_skew`` and ``fault_flap``
    * - R4
      - High
      - A recovering head reads bank A, firmware commits before it leaves, and
@@ -63,8 +68,9 @@ test name is given only where that test exists and exercises the case.
      - The lookup returns the bank and epoch with the entry, both are kept in
        the packet's route state, and the stamp, phase and counts use them.
      - Epoch pipeline model (``make model``); lookup unit test
-       ``unit_route_lookup`` (stored bank and epoch); network test
-       ``recovery`` (up*/down* order and epoch stamps).
+       ``unit_route_lookup`` (stored bank and epoch); network tests
+       ``recovery`` (up*/down* order and epoch stamps) and
+       ``commit_while_recovering_head_waits``
    * - R5
      - High
      - Firmware writes only changed entries into a free bank whose contents are
@@ -72,7 +78,8 @@ test name is given only where that test exists and exercises the case.
      - A diff is taken against that bank's own last contents, and each bank's
        first load after a reset is whole.
      - Epoch message model (``make model``); firmware self-test (diff against
-       the bank's shadow).
+       the bank's shadow); network tests ``stale_arm_after_reset`` and
+       ``reset_one``
    * - R6
      - High
      - VC allocation chained a 16:1 route-state read, a most-credits compare
@@ -81,7 +88,8 @@ test name is given only where that test exists and exercises the case.
      - The front packet's route state and a credit ranking per lane are
        registered, so the output pick is a masked priority select before the
        arbiters.
-     - ``make synth``
+     - ``make synth`` with three seeds. The loop meets the clock with about
+       100 ps to spare, short of the 150 ps margin asked for layout.
    * - R7
      - High
      - Lookup arbitration straight from the input pins took about 2.05 ns plus
@@ -97,8 +105,8 @@ test name is given only where that test exists and exercises the case.
        near 0.25.
      - No change: the bank size is the specification's. The throughput targets
        use lengths of 1 to 9 flits, and the one-flit limit is documented.
-     - ``make perf`` (throughput with the 1 to 9 mix); the one-flit figure is
-       not measured yet
+     - ``make perf`` (throughput with the 1 to 9 mix, and ``region_one_flit``
+       for the one-flit figure); network test ``region_one_flit``
    * - R9
      - High
      - VC allocation ran only after the previous tail had crossed, leaving idle
@@ -132,14 +140,15 @@ test name is given only where that test exists and exercises the case.
      - The credit loop of 2L + 6 cycles lets one escape lane reach only 56 to
        71 percent of the link and the control lane one flit per round trip.
      - None: both depths are the specification's. The rates are documented.
-     - Not measured yet
+     - Network test ``control_messages`` and ``make perf`` (``control_lane``)
+       measure the control lane. The escape lane rate is not measured yet.
    * - R13
      - Medium
      - A head sitting in the output register when its link drops is lost,
        though none of it crossed the link.
      - None: the output register drives the link, so this is a flit in flight.
        The packet counts as truncated by the fault.
-     - Not built yet (link-fault handling)
+     - Network test ``fault_head``
    * - C1
      - High
      - Two nodes each send a nine-beat packet to the other and pause after the
@@ -177,14 +186,42 @@ test name is given only where that test exists and exercises the case.
        never advertised or doubled at enable.
      - ``net_ready_o`` is low from reset until the router is enabled, and the
        link layer must hold ``link_up`` low at both ends while it is low.
-     - Network test ``reset_traffic``
+     - Network tests ``reset_traffic`` and ``reset_one``
    * - C5
      - Medium
      - A user with a finite reinjection buffer stops accepting egress while it
        waits for ingress, and the head in front of the local input buffer waits
        for egress.
      - The specification requires the user to accept egress regardless of
-       ingress. The worst-case reinjection storage and the exemption of
-       reinjected packets from throttling belong to reinjection, which is not
-       built yet.
-     - Not built yet
+       ingress and to keep ejected packets in storage that does not depend on
+       ingress. Reinjected packets are exempt from throttling. No finite
+       worst-case storage follows from the router alone (see the known issues).
+     - Network test ``reinject_load`` (a user with a 64-packet store)
+   * - D1
+     - High
+     - After enable every link is down for 49 cycles. An adaptive head with no
+       live minimal output, sent to recovery at once, finds no live escape
+       output either and is ejected at its own source, so packets injected
+       right after enable come back as lost escape paths.
+     - An adaptive head with no live output keeps its minimal set (or its empty
+       detour set) and waits like any blocked head, so it leaves when a link
+       comes up or recovers at the threshold. Only escape and control heads are
+       handed back to route compute when every candidate is dead.
+     - Network test ``reset_traffic``; allocator unit test ``unit_allocator``
+       (dead adaptive head waits)
+   * - D2
+     - Medium
+     - A recovered head handed back after its output link dropped asks its
+       escape lookup with epoch 0, because the packet's own stamp is still the
+       adaptive one, and the lookup's epoch checks fire.
+     - The request carries the epoch of the bank the head is bound to.
+     - Network test ``fault_flap``; input port unit test ``unit_input_port``
+   * - D3
+     - Low
+     - Between enable and the first commit a router has no current bank, and a
+       local packet accepted then carries epoch 0.
+     - None: adaptive packets may carry any epoch, and a recovery takes the
+       epoch of the current bank. Firmware that wants every stamp to name a
+       live epoch starts local traffic after the commit.
+     - Network test ``reset_one`` (a beat offered in the first cycle after
+       reset)

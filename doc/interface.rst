@@ -463,7 +463,8 @@ held. TUSER has two bits.
 The router fills in the header of each new packet. The source is this node
 unless ``reinject`` is set, in which case the sender's source field is kept. The
 hop count, phase, ejection cause, the neighbour and control bits, ``nbr_port``
-and the reserved bits are cleared, the epoch is the current bank's epoch, and
+and the reserved bits are cleared, the epoch is the current bank's epoch (0
+while no bank is current, as between enable and the first commit), and
 ``reinject`` is copied from TUSER. A beat accepted in cycle *a* is written only
 if ``CTRL.enable`` is still set in cycle *a*\ +1.
 
