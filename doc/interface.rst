@@ -671,6 +671,11 @@ free slots are advertised one per cycle after enable rises. After that, each
 pop and each dropped poisoned flit returns one credit. A full FIFO therefore
 holds control flits back in the input control lanes.
 
+In the build without the relay, firmware forwards every message that is not
+for its own node by sending it again, routed. It must keep reading the receive
+FIFO while such a send waits for TX busy to clear, because a send that blocks
+the reader lets full FIFOs along the path hold each other up.
+
 Registers
 ---------
 
@@ -678,8 +683,8 @@ The APB4 slave decodes a 12-bit byte address. Every access takes two cycles
 except bank commands and the table and bitmap data ports, which add wait states.
 PSTRB and PPROT are ignored, so every write stores a whole word. A write to a
 read-only register is ignored and a read of a write-only register returns 0,
-both without PSLVERR. A refused access answers PSLVERR and changes nothing. PREADY is low while the router is in
-reset, and an access whose setup phase is in the first cycle after reset
+both without PSLVERR. A refused access answers PSLVERR and changes nothing.
+PREADY is low while the router is in reset, and an access whose setup phase is in the first cycle after reset
 completes normally.
 
 .. list-table::

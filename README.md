@@ -59,8 +59,10 @@ that are not built yet are in the known-issues list.
 
 The test command is `make ci`, which runs lint, the synthesis lint (`elab`),
 the unit and network tests and the mutants of the units that have joined.
-`make synth` synthesizes and times the full router, and `make model` runs the
-Murphi models.
+`make synth` synthesizes and times the full router (`make synth SYNTH_SEED=n`
+with another synthesis seed), `make perf` runs the network measurements,
+`make test-net-long` the longer network runs, and `make model` the Murphi
+models.
 
 ## Measured results
 
@@ -69,29 +71,33 @@ the team simulator with fixed seeds.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Zero-load head latency per hop, outside a fault region | 4 cycles | 4 cycles on all 61 hops of 4x4x1 and all 83 of 4x4x4 | `make perf` |
-| Zero-load head latency per hop, inside a fault region | 5 cycles | 5 cycles on all 7 table hops (4x4x1, one failed link) | `make perf` |
-| Accepted throughput, 4x4x4 uniform random, 1 to 9 flits, no fault | at least 0.5 flits/node/cycle | 0.506 at 0.5 offered, saturating near 0.70 | `make perf` |
-| Accepted throughput, 4x4x4, one failed link at fault distance 1 | at least 0.4 | 0.497 at 0.5 offered, saturating near 0.68 | `make perf` |
+| Zero-load head latency per hop, outside a fault region | 4 cycles | 4 cycles on all 61 hops of 4x4x1 | `make perf` (`latency_2d`) |
+| Zero-load head latency per hop, inside a fault region | 5 cycles | 5 cycles on all 7 table hops (4x4x1, one failed link) | `make perf` (`latency_region`) |
+| Accepted throughput, 4x4x4 uniform random, 1 to 9 flits, no fault | at least 0.5 flits/node/cycle | 0.506 at 0.5 offered, saturating near 0.69 | `make perf` (`throughput`) |
+| Accepted throughput, 4x4x4, one failed link at fault distance 1 | at least 0.4 | 0.497 at 0.5 offered, saturating near 0.68 | `make perf` (`throughput_fault`) |
+| Accepted throughput, 4x4x4, one link at fault distance 1 failed at run time | at least 0.4 | 0.506 at 0.5 offered | `make perf` (`throughput_runtime_fault`) |
+| Target run, 4x4x4, 0.3 flits/node/cycle, one link failing at a random cycle | no loss beyond truncated and dead-node packets, no duplicate, drained within 20,000 cycles | TARGET3D | `make test-net-long` (`fault_target_3d`) |
+| Epoch switch without a fault, under traffic | no loss, no port stalled over 64 cycles | EPOCHSTALL | `make perf` (`epoch_switch_stall`) |
 | Back-to-back one-flit packets on one lane | 1 flit/cycle | 1 flit/cycle | `make test-net` (`back_to_back`) |
-| Simulation speed of one router | | about 40,000 cycles/s in the team simulator, 31,000 to 42,000 in Verilator; 4x4x4 at 67 to 188 network cycles/s on a loaded machine | `make perf` |
-| Synthesis, ASAP7 slow corner, 1.876 ns | no negative slack | worst setup slack +87.0 ps, no failing path | `make synth` |
-| Cells and area | | 182,946 cells (44,218 registers, 2 SRAM macros), 34,122 um2 | `make synth` |
+| Synthesis, ASAP7 slow corner, 1.876 ns | at least 150 ps of setup slack with three seeds | worst setup slack +91.6 ps (seed 0), +103.1 ps (seed 1), +106.6 ps (seed 2), no failing path | `make synth`, `make synth SYNTH_SEED=1`, `SYNTH_SEED=2` |
+| Cells and area | | 204,614 cells (47,347 registers, 2 SRAM macros), 37,132 um2 | `make synth` |
 
-The synthesis figure uses ideal clocks and wires by fan-out. The worst path is
-the allocation loop of the design review's R6 (link state and credits, output
-pick, arbiters, grant, into the input lane's front register) at a depth of 33.
-Its margin is small: runs of the same RTL with two other synthesis seeds, made
-outside `make synth`, gave +89.5 ps and -40.5 ps. The cell count is well above
-the plan's estimate of about 110,000, mostly in the input port buffers and
-packet records (33,665 registers).
+The synthesis figures use ideal clocks and wires by fan-out. The worst paths are
+the allocation loop of the design review's R6 (credits and link state, output
+pick, arbiters, grant, into an input lane's front or route register, +99.0,
++103.1 and +169.6 ps for the three seeds), the lookup answer into the input
+lane (R7, +216.2, +202.7 and +106.6 ps) and, for seed 0, a 32-bit event
+counter of the registers (+91.6 ps). Against the previous release (182,946
+cells, 44,218 registers, 34,122 um2) the router grew by 3,129 registers:
+the mailbox (645, mostly its four-flit RX FIFO), the registers (+1,032 for the
+new counters, the event FIFO and the mailbox TX data), the input ports (+949
+for binding, rerouting and the poisoned tails), the output ports (+277 for the
+held-head queues) and the allocator (+261 for blocked counters on all 21 input
+lanes and the drain flags). The egress lost its control lane (-128).
 
-CI (`.ci/run`) takes about three minutes on eight cores. It runs lint and the
-synthesis lint on the three builds, 9 unit testbenches, 20 network tests on
-4x4x1 and 4x4x4 and the three builds, and the 30 mutants of the mutant table.
-The same 20 network tests also pass in Verilator (`make test-net-verilator`),
-which is not part of CI because its builds take 7 minutes for 4x4x1 and 21 to
-44 minutes for 4x4x4.
+CI (`.ci/run`) runs lint and the synthesis lint on the three builds, the unit
+testbenches, the network tests of `make test-net` on 4x4x1 and 4x4x4 and the
+three builds, and the mutants of the mutant table. CITIME
 
 ## Known issues
 
