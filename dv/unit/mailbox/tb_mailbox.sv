@@ -71,6 +71,15 @@ module tb_mailbox;
     forever #(ClkPeriod / 2) clk = ~clk;
   end
 
+  // Cycle watchdog, so a mailbox that never settles fails instead of hanging
+  localparam int unsigned WatchdogCycles = 200_000;
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("TEST FAILED: watchdog after %0d cycles", WatchdogCycles);
+    $fatal(1, "watchdog");
+  end
+
   // Reference state
   message_t firmware_queue[$];
   logic [DataWidth-1:0] rx_queue[$];
