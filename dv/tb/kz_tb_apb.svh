@@ -10,6 +10,10 @@ class kz_tb_apb extends kz_apb_port;
   // Routers that accepted a commit since their last reset, by node
   static bit committed[int];
 
+  // Mailbox payload as written and received flit as read, for the scoreboard
+  bit [79:0]  tx_payload;
+  bit [127:0] rx_flit;
+
   function new(virtual kz_tb_node_if vif, int node);
     this.vif = vif;
     this.node = node;
@@ -58,10 +62,36 @@ class kz_tb_apb extends kz_apb_port;
     slverr = vif.apb_rsp.pslverr === 1'b1;
     if (write && addr == kz_pkg::RegBankCmd && wdata[1:0] == 2'(kz_pkg::BankCmdCommit) && !slverr)
       committed[node] = 1;
+    if (!slverr) snoop(write, addr, write ? wdata : rdata);
     vif.apb_req <= '0;
     last_end = $time;
     lock.put(1);
   endtask
+
+  // Bank commands, mailbox sends and mailbox pops that the router accepted
+  function void snoop(bit write, bit [11:0] addr, bit [31:0] data);
+    kz_tb_scoreboard sb = kz_tb_pkg::scoreboard;
+    int unsigned cycle = kz_tb_pkg::net_vif.cycle;
+    if (write) begin
+      case (addr)
+        kz_pkg::RegMboxTxData0: tx_payload[31:0] = data;
+        kz_pkg::RegMboxTxData1: tx_payload[63:32] = data;
+        kz_pkg::RegMboxTxData2: tx_payload[79:64] = data[15:0];
+        kz_pkg::RegMboxTxCmd: if (sb != null) sb.on_mailbox_send(node, tx_payload, data, cycle);
+        kz_pkg::RegMboxRxPop: if (sb != null) sb.on_mailbox(sb.index_of[node], rx_flit, cycle);
+        kz_pkg::RegBankCmd: if (sb != null) sb.on_bank_command(node, data, cycle);
+        default: ;
+      endcase
+    end else begin
+      case (addr)
+        kz_pkg::RegMboxRxData0: rx_flit[31:0] = data;
+        kz_pkg::RegMboxRxData1: rx_flit[63:32] = data;
+        kz_pkg::RegMboxRxData2: rx_flit[95:64] = data;
+        kz_pkg::RegMboxRxData3: rx_flit[127:96] = data;
+        default: ;
+      endcase
+    end
+  endfunction
 
   virtual task write(bit [11:0] addr, bit [31:0] data, output bit slverr);
     bit [31:0] unused;

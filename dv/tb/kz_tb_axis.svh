@@ -50,6 +50,21 @@ class kz_tb_ingress;
     if (reinject_store.size() > reinject_high) reinject_high = reinject_store.size();
   endfunction
 
+  // A first beat that a test drove itself is held like our own until it is taken
+  function void hold_first(kz_tb_packet packet);
+    if (current != packet) begin
+      foreach (queue[k])
+        if (queue[k] == packet) begin
+          queue.delete(k);
+          break;
+        end
+      if (current != null) queue.push_front(current);
+      current = packet;
+    end
+    beat = 0;
+    valid = 1;
+  endfunction
+
   function bit [127:0] beat_of(kz_tb_packet packet, int beat);
     bit [127:0] data = packet.beat_data(beat);
     if (beat == 0 && packet.reinject) data[23:12] = 12'(packet.src);
@@ -88,8 +103,6 @@ class kz_tb_ingress;
           if (current.reinject) reinject_starts.push_back(cycle);
           else new_starts.push_back(cycle);
         end
-        if (kz_tb_pkg::epoch_monitor != null)
-          kz_tb_pkg::epoch_monitor.on_inject(current, index, cycle);
       end
       beats_sent++;
       beat++;
@@ -179,9 +192,7 @@ class kz_tb_egress;
       users.push_back(req.tuser);
       beats_taken++;
       if (req.tlast === 1'b1) begin
-        if (kz_tb_pkg::epoch_monitor != null)
-          kz_tb_pkg::epoch_monitor.on_egress(index, beats, users, cycle);
-        else scoreboard.on_egress(index, beats, users, cycle);
+        scoreboard.on_egress(index, beats, users, cycle);
         beats.delete();
         users.delete();
       end else if (beats.size() >= kz_pkg::MaxPacketFlits) begin

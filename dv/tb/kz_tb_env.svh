@@ -53,6 +53,7 @@ class kz_tb_env;
       ingress[i] = new(kz_tb_pkg::node_vif[i], i, node);
       egress[i] = new(kz_tb_pkg::node_vif[i], i, node);
     end
+    scoreboard.ingress = ingress;
 
     // Link latency per direction, fixed for the run by the seed
     for (int link_end = 0; link_end < kz_tb_pkg::MaxEnds; link_end++) begin
@@ -97,6 +98,17 @@ class kz_tb_env;
     wait_cycles(cycles);
     kz_tb_pkg::monitors_on = 1;
     foreach (apb[i]) kz_tb_pkg::node_vif[i].rst_n <= 1'b1;
+  endtask
+
+  // One router held in reset: what it holds is lost, and its banks and counters start again
+  task reset_router(int node, int unsigned cycles);
+    int i = index(node);
+    $display("cycle %0d: router %03h held in reset for %0d cycles", net.cycle, node, cycles);
+    kz_tb_pkg::node_vif[i].rst_n <= 1'b0;
+    scoreboard.reset_node(node);
+    wait_cycles(cycles);
+    kz_tb_pkg::node_vif[i].rst_n <= 1'b1;
+    scoreboard.release_node(node);
   endtask
 
   // Faults of the topology on the link models

@@ -38,6 +38,16 @@ class kz_tb_packet;
   int          lanes[$];
   int          recovered_at = -1;
 
+  // Injected while its source had no current bank, so it carries no epoch
+  bit          no_epoch;
+
+  // Control message: the payload it was sent with, and the neighbour port when it has one
+  bit          control;
+  bit          neighbour;
+  int          nbr_port;
+  bit          fixed_payload;
+  bit [79:0]   payload;
+
   function new(int unsigned id, int src, int dest, int length, int unsigned cycle);
     this.id = id;
     this.src = src;
@@ -78,6 +88,7 @@ class kz_tb_packet;
   // Bits the router never touches
   function bit [127:48] head_payload();
     bit [127:0] data = '0;
+    if (fixed_payload) return payload;
     data[IdLsb+:32] = id;
     data[LengthLsb+:4] = 4'(length);
     data[SourceLsb+:12] = 12'(src);

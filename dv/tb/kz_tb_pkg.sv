@@ -6,16 +6,12 @@ package kz_tb_pkg;
   localparam int unsigned MaxEnds = MaxNodes * kz_pkg::NumNetPorts;
 
   typedef class kz_tb_scoreboard;
-  typedef class kz_tb_epoch_monitor;
   typedef class kz_tb_tests_epoch;
 
   // Set by the top before the environment is built
   virtual kz_tb_node_if node_vif[MaxNodes];
   virtual kz_tb_net_if  net_vif;
   kz_tb_scoreboard      scoreboard;
-
-  // Set by the epoch tests: sees link flits, drops and egress packets first
-  kz_tb_epoch_monitor   epoch_monitor;
 
   int unsigned error_count;
   int unsigned error_print_limit = 200;
@@ -30,16 +26,7 @@ package kz_tb_pkg;
   // only take it at a clock edge. The links are checked from the end of the first reset on.
   bit monitors_on;
 
-  function automatic void link_flit(int index, int port, kz_pkg::kz_flit_t flit);
-    if (epoch_monitor != null && monitors_on &&
-        epoch_monitor.take_link_flit(index, port, flit, net_vif.cycle))
-      return;
-    if (scoreboard != null && monitors_on)
-      scoreboard.on_link_flit(index, port, flit, net_vif.cycle);
-  endfunction
-
   function automatic void link_dropped(int index, int port);
-    if (epoch_monitor != null) epoch_monitor.on_link_dropped(index, port);
     if (scoreboard != null) scoreboard.on_link_dropped(index, port);
   endfunction
 

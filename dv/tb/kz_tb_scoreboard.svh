@@ -34,8 +34,35 @@ typedef struct {
   int epoch;
 } kz_tb_fate;
 
+// Cycles over which a router held a bank of one epoch, had one committed, or was in a change
+typedef enum int {
+  SpanLive,
+  SpanCommitted,
+  SpanChange
+} kz_tb_span_e;
+
+typedef struct {
+  kz_tb_span_e kind;
+  int          epoch;
+  int unsigned from;
+  int unsigned upto;
+} kz_tb_span;
+
+// Sees every head on a link before the scoreboard checks it; packet is null when unknown
+virtual class kz_tb_hop_observer;
+  pure virtual function void on_hop(int node, int link_end, kz_pkg::kz_flit_t flit,
+                                    kz_tb_packet packet, int unsigned cycle);
+endclass
+
 class kz_tb_scoreboard;
   localparam int MaxHiddenHeads = 3;
+
+  // Bank command notices come from the register agent once the access completes, a cycle or
+  // two after the bank logic took the command
+  localparam int unsigned NoticeSlack = 4;
+
+  // Open span
+  localparam int unsigned Open = 32'hFFFF_FFFF;
 
   kz_topology     topo;
   kz_fw_tables    tables;
@@ -56,6 +83,21 @@ class kz_tb_scoreboard;
 
   kz_tb_packet packets[int unsigned];
   kz_tb_fate   fates[int unsigned];
+
+  // Control messages by what no router changes: source, destination and payload
+  int unsigned control_ids[string][$];
+  bit          control_relay = kz_pkg::KzDefaultCfg.ControlRelay;
+
+  // Banks of every router as its accepted bank commands left them, and their history
+  int          bank_state[int][2];
+  int          bank_epoch[int][2];
+  kz_tb_span   spans[int][$];
+
+  // Ejected packets go back to the user at the ejecting node, who sends them again
+  kz_tb_ingress ingress[];
+  bit          reinject_ejected = 1;
+
+  kz_tb_hop_observer observer;
   bit          finished_ids[int unsigned];
   bit          lost_ids[int unsigned];
   int unsigned next_id = 1;
@@ -103,6 +145,14 @@ class kz_tb_scoreboard;
   int unsigned ejections_at[int];
   int unsigned dead_drops;
   int unsigned dead_drops_at[int];
+  int unsigned lost_paths;
+  int unsigned timeouts;
+  int unsigned timeouts_at[int];
+  int unsigned control_ejections_at[int];
+  int unsigned reinjects_at[int];
+  int unsigned mailbox_pops_at[int];
+  int unsigned controls_sent;
+  int unsigned reports;
 
   // Fault outcomes
   int unsigned truncations;
@@ -179,6 +229,244 @@ class kz_tb_scoreboard;
     kz_tb_pkg::tb_error(text);
   endfunction
 
+  // Tables that firmware is about to arm, under their epoch number
+  function void add_epoch_tables(kz_fw_tables tables, int epoch);
+    kz_route_model next = new(topo, tables);
+    next.detour_table = model.detour_table;
+    add_epoch(tables, next, epoch);
+  endfunction
+
+  // Bank model of each router, from the bank commands it accepted
+  function void open_span(int node, kz_tb_span_e kind, int epoch, int unsigned cycle);
+    kz_tb_span span;
+    span.kind = kind;
+    span.epoch = epoch;
+    span.from = cycle;
+    span.upto = Open;
+    spans[node].push_back(span);
+  endfunction
+
+  function void close_span(int node, kz_tb_span_e kind, int epoch, int unsigned cycle);
+    if (!spans.exists(node)) return;
+    foreach (spans[node][k])
+      if (spans[node][k].kind == kind && spans[node][k].upto == Open &&
+          (kind == SpanChange || spans[node][k].epoch == epoch))
+        spans[node][k].upto = cycle;
+  endfunction
+
+  function bit has_current(int node);
+    if (!bank_state.exists(node)) return 1;
+    foreach (bank_state[node][bank]) if (bank_state[node][bank] == kz_pkg::BankCurrent) return 1;
+    return 0;
+  endfunction
+
+  function bit changing(int node);
+    if (!bank_state.exists(node)) return 0;
+    foreach (bank_state[node][bank])
+      if (bank_state[node][bank] inside {kz_pkg::BankLoaded, kz_pkg::BankDraining}) return 1;
+    return 0;
+  endfunction
+
+  function void on_bank_command(int node, bit [31:0] command, int unsigned cycle);
+    int bank = int'(command[4]);
+    int epoch = int'(command[11:8]);
+    bit was_changing;
+    if (!bank_state.exists(node)) begin
+      bank_state[node] = '{0, 0};
+      bank_epoch[node] = '{0, 0};
+    end
+    was_changing = changing(node);
+    case (command[1:0])
+      2'(kz_pkg::BankCmdArm): begin
+        bank_state[node][bank] = kz_pkg::BankLoaded;
+        bank_epoch[node][bank] = epoch;
+        open_span(node, SpanLive, epoch, cycle);
+      end
+      2'(kz_pkg::BankCmdCommit): begin
+        int loaded = -1;
+        foreach (bank_state[node][b]) if (bank_state[node][b] == kz_pkg::BankLoaded) loaded = loaded < 0 ? b : bank;
+        if (loaded < 0) begin
+          error($sformatf("node %03h: commit accepted without a loaded bank", node));
+          return;
+        end
+        foreach (bank_state[node][b])
+          if (bank_state[node][b] == kz_pkg::BankCurrent) bank_state[node][b] = kz_pkg::BankDraining;
+        bank_state[node][loaded] = kz_pkg::BankCurrent;
+        open_span(node, SpanCommitted, bank_epoch[node][loaded], cycle);
+      end
+      2'(kz_pkg::BankCmdRetire): begin
+        if (bank_state[node][bank] != kz_pkg::BankDraining)
+          error($sformatf("node %03h: retire of bank %0d accepted in state %0d", node, bank,
+                          bank_state[node][bank]));
+        bank_state[node][bank] = kz_pkg::BankFree;
+        close_span(node, SpanLive, bank_epoch[node][bank], cycle);
+        close_span(node, SpanCommitted, bank_epoch[node][bank], cycle);
+      end
+      default: error($sformatf("node %03h: bank command %08h accepted", node, command));
+    endcase
+    if (!was_changing && changing(node)) open_span(node, SpanChange, 0, cycle);
+    if (was_changing && !changing(node)) close_span(node, SpanChange, 0, cycle);
+  endfunction
+
+  function void banks_reset(int node, int unsigned cycle);
+    if (!bank_state.exists(node)) return;
+    foreach (bank_state[node][bank]) begin
+      if (bank_state[node][bank] != kz_pkg::BankFree) begin
+        close_span(node, SpanLive, bank_epoch[node][bank], cycle);
+        close_span(node, SpanCommitted, bank_epoch[node][bank], cycle);
+      end
+      bank_state[node][bank] = kz_pkg::BankFree;
+    end
+    close_span(node, SpanChange, 0, cycle);
+  endfunction
+
+  // Some span of this kind met the cycles from..upto at the router; a router with no bank
+  // history yet allows anything
+  function bit span_met(int node, kz_tb_span_e kind, int epoch, int unsigned from,
+                        int unsigned upto);
+    if (!spans.exists(node)) return 1;
+    foreach (spans[node][k]) begin
+      kz_tb_span span = spans[node][k];
+      if (span.kind != kind || (kind != SpanChange && span.epoch != epoch)) continue;
+      if (span.from <= upto + NoticeSlack && (span.upto == Open || span.upto + NoticeSlack >= from))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // Held without a break over the cycles around `at`, so a head written then was bound to it
+  function bit live_at(int node, int epoch, int unsigned at);
+    if (!spans.exists(node)) return 1;
+    foreach (spans[node][k]) begin
+      kz_tb_span span = spans[node][k];
+      if (span.kind != SpanLive || span.epoch != epoch) continue;
+      if (span.from + NoticeSlack <= at && (span.upto == Open || span.upto >= at + NoticeSlack))
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  function int unsigned stay_start(kz_tb_packet packet);
+    return packet.by_link ? packet.arrive_cycle : packet.inject_cycle;
+  endfunction
+
+  // Control messages
+  function string control_key(int src, int dest, bit [79:0] payload);
+    return $sformatf("%03h>%03h:%020h", src, dest, payload);
+  endfunction
+
+  function string key_of(kz_tb_packet packet);
+    return control_key(packet.src, packet.dest, packet.head_payload());
+  endfunction
+
+  function void forget_control(int unsigned id);
+    string key;
+    if (!packets.exists(id) || !packets[id].control) return;
+    key = key_of(packets[id]);
+    if (!control_ids.exists(key)) return;
+    foreach (control_ids[key][k])
+      if (control_ids[key][k] == id) begin
+        control_ids[key].delete(k);
+        break;
+      end
+    if (control_ids[key].size() == 0) control_ids.delete(key);
+  endfunction
+
+  // The message of this content whose head is at the router, 0 when none
+  function int unsigned control_at(int node, bit [127:0] data, output int elsewhere);
+    kz_pkg::kz_header_t header = kz_pkg::header_of(data);
+    string key = control_key(int'(header.src), int'(header.dest), data[127:48]);
+    elsewhere = -1;
+    if (!control_ids.exists(key)) return 0;
+    foreach (control_ids[key][k]) begin
+      int unsigned id = control_ids[key][k];
+      if (!packets.exists(id) || packets[id].state != PacketInFlight) continue;
+      if (packets[id].at_node == node) return id;
+      elsewhere = packets[id].at_node;
+    end
+    return 0;
+  endfunction
+
+  // A fault report: routed, from the reporting node, kind and port and nothing else
+  function bit is_report(bit [127:0] data);
+    kz_pkg::kz_header_t header = kz_pkg::header_of(data);
+    return header.control && !header.neighbour && data[51:48] inside {kz_pkg::ReportLinkDown,
+        kz_pkg::ReportLinkUp} && data[54:52] inside {[1:6]} && data[66:55] == header.src &&
+        data[127:67] == '0;
+  endfunction
+
+  // A message that entered port 0 of its source router: a mailbox send, or a report
+  function kz_tb_packet new_control(int src, int dest, bit [79:0] payload, bit neighbour,
+                                    int port, int unsigned cycle);
+    string key = control_key(src, dest, payload);
+    kz_tb_packet packet = null;
+    if (control_ids.exists(key))
+      foreach (control_ids[key][k])
+        if (packets.exists(control_ids[key][k]) && packets[control_ids[key][k]].state == PacketQueued)
+          packet = packets[control_ids[key][k]];
+    if (packet == null) begin
+      packet = create(src, dest, 1, cycle);
+      packet.fixed_payload = 1;
+      packet.payload = payload;
+      control_ids[key].push_back(packet.id);
+    end
+    void'(fate_of(packet.id));
+    packet.control = 1;
+    packet.in_lane = int'(kz_pkg::LaneControl);
+    packet.neighbour = neighbour;
+    packet.nbr_port = neighbour ? port : 0;
+    fates[packet.id].control = 1;
+    on_inject(packet, index_of[src], cycle);
+    return packet;
+  endfunction
+
+  // MBOX_TX_CMD accepted
+  function void on_mailbox_send(int node, bit [79:0] payload, bit [31:0] command,
+                                int unsigned cycle);
+    controls_sent++;
+    void'(new_control(node, int'(command[11:0]), payload, command[16], int'(command[14:12]), cycle));
+  endfunction
+
+  function kz_tb_packet report_seen(int node, bit [127:0] data, int unsigned cycle);
+    kz_pkg::kz_header_t header = kz_pkg::header_of(data);
+    int port = int'(data[54:52]);
+    reports++;
+    if (topo.neighbour(node, port) < 0)
+      error($sformatf("node %03h: fault report names port %0d, which has no link", node, port));
+    else if (data[51:48] == kz_pkg::ReportLinkDown && !(down_ever.exists(node) &&
+             down_ever[node][port-1]))
+      error($sformatf("node %03h: link-down report for port %0d, which never went down", node,
+                      port));
+    return new_control(node, int'(header.dest), data[127:48], 1'b0, 0,
+                       cycle > 0 ? cycle - 1 : 0);
+  endfunction
+
+  // Record of a head on a link: a control message by its content, a packet by its id
+  function int unsigned head_id(int index, kz_pkg::kz_flit_t flit, int unsigned cycle);
+    kz_pkg::kz_header_t header = kz_pkg::header_of(flit.data);
+    int node = node_of[index];
+    int elsewhere;
+    int unsigned id;
+    if (flit.lane != kz_pkg::LaneControl && !header.control) return flit.data[kz_tb_packet::IdLsb+:32];
+    id = control_at(node, flit.data, elsewhere);
+    if (id != 0) return id;
+    if (elsewhere < 0 && is_report(flit.data) && int'(header.src) == node && header.hops == 1)
+      return report_seen(node, flit.data, cycle).id;
+    error($sformatf("node %03h: control head %0s (dest %03h src %03h payload %020h)", node,
+                    elsewhere >= 0 ? $sformatf("of a message last seen entering %03h", elsewhere) :
+                    "of no message sent", header.dest, header.src, flit.data[127:48]));
+    return 0;
+  endfunction
+
+  function bit same_head(kz_pkg::kz_flit_t flit, int unsigned id);
+    kz_pkg::kz_header_t header = kz_pkg::header_of(flit.data);
+    if (id == 0) return 1;
+    if (packets.exists(id) && packets[id].control)
+      return key_of(packets[id]) == control_key(int'(header.src), int'(header.dest), flit.data[127:48]);
+    return flit.data[kz_tb_packet::IdLsb+:32] == id;
+  endfunction
+
+
   function int end_of(int index, int port);
     return index * kz_pkg::NumNetPorts + port - 1;
   endfunction
@@ -215,7 +503,9 @@ class kz_tb_scoreboard;
     kz_tb_packet packet = create(src, dest, 1, cycle);
     void'(fate_of(packet.id));
     packet.in_lane = int'(kz_pkg::LaneControl);
+    packet.control = 1;
     fates[packet.id].control = 1;
+    control_ids[key_of(packet)].push_back(packet.id);
     return packet;
   endfunction
 
@@ -227,22 +517,26 @@ class kz_tb_scoreboard;
     end
     packet.state = PacketInFlight;
     packet.inject_cycle = cycle;
+    packet.at_node = node_of[index];
+    packet.no_epoch = !has_current(packet.at_node);
     injected++;
+    if (packet.reinject) reinjects_at[node_of[index]]++;
     fates[packet.id].arrived = 1;
-    fates[packet.id].tail_node = packet.src;
+    fates[packet.id].tail_node = node_of[index];
     fates[packet.id].tail_cycle = cycle;
     last_activity = cycle;
 
     // A packet to a dead node is dropped by its source router and counted there, once the
     // source holds the bitmap that marks the node
     if (model.dest_dead(packet.dest)) begin
-      if (bitmap_stale.exists(packet.src)) begin
+      if (bitmap_stale.exists(packet.at_node)) begin
         fates[packet.id].to_dead = 1;
       end else begin
         packet.state = PacketLost;
         dead_drops++;
-        dead_drops_at[packet.src]++;
-        expect_count(packet.src, ExpectDeadDest, 1, 1);
+        dead_drops_at[packet.at_node]++;
+        expect_count(packet.at_node, ExpectDeadDest, 1, 1);
+        forget_control(packet.id);
         lost_ids[packet.id] = 1;
         packets.delete(packet.id);
         return;
@@ -286,6 +580,7 @@ class kz_tb_scoreboard;
   endfunction
 
   function void lose(int unsigned id);
+    forget_control(id);
     lost_ids[id] = 1;
     packets[id].state = PacketLost;
     packets.delete(id);
@@ -311,13 +606,15 @@ class kz_tb_scoreboard;
     end
 
     if (flit.head) begin
-      int unsigned id = flit.data[kz_tb_packet::IdLsb+:32];
+      int unsigned id = head_id(index, flit, cycle);
       if (open_id[link_end][lane] != 0)
         error($sformatf("node %03h port %0d lane %0d: head of %0d inside packet %0d", node, port,
                         lane, id, open_id[link_end][lane]));
       if (trace) head_cycles[link_end].push_back(cycle);
+      if (observer != null)
+        observer.on_hop(node, link_end, flit, packets.exists(id) ? packets[id] : null, cycle);
       open_broken[link_end][lane] = fates.exists(id) && fates[id].broken;
-      check_hop(index, port, flit, cycle);
+      check_hop(index, port, flit, id, cycle);
       open_id[link_end][lane] = flit.tail ? 0 : id;
       open_beat[link_end][lane] = 1;
       carry_flit(link_end, id, 0, entered);
@@ -338,11 +635,6 @@ class kz_tb_scoreboard;
       if (flit.tail) open_id[link_end][lane] = 0;
       carry_flit(link_end, id, beat, entered);
     end
-  endfunction
-
-  // Kept for the link hook of the package
-  function void on_link_flit(int index, int port, kz_pkg::kz_flit_t flit, int unsigned cycle);
-    on_link_pin(index, port, flit, 1'b1, 1'b1, cycle);
   endfunction
 
   function void check_body(int node, int port, int unsigned id, int beat, kz_pkg::kz_flit_t flit);
@@ -393,12 +685,14 @@ class kz_tb_scoreboard;
     int node = node_of[index];
 
     if (flit.head) begin
-      int unsigned id = flit.data[kz_tb_packet::IdLsb+:32];
+      int unsigned id = head_id(index, flit, cycle);
       bit was_broken = fates.exists(id) && fates[id].broken;
       if (drain_id[link_end][lane] != 0)
         error($sformatf("node %03h port %0d lane %0d: head of %0d inside drained packet %0d", node,
                         port, lane, id, drain_id[link_end][lane]));
-      check_hop(index, port, flit, cycle);
+      if (observer != null)
+        observer.on_hop(node, link_end, flit, packets.exists(id) ? packets[id] : null, cycle);
+      check_hop(index, port, flit, id, cycle);
       if (!packets.exists(id)) return;
       count_drain(node, link_end, id, 0, was_broken);
       mark_broken(id, 1'b1);
@@ -446,7 +740,7 @@ class kz_tb_scoreboard;
     id = flight_id[link_end].pop_front();
     beat = flight_beat[link_end].pop_front();
     if (beat < 0) return;
-    if (flit.head != (beat == 0) || (flit.head && flit.data[kz_tb_packet::IdLsb+:32] != id)) begin
+    if (flit.head != (beat == 0) || (flit.head && !same_head(flit, id))) begin
       error($sformatf("link from node %03h port %0d: flit of packet %0d beat %0d arrived out of order",
                       node_of[index], port, id, beat));
       return;
@@ -615,15 +909,37 @@ class kz_tb_scoreboard;
     bit [20:0] set = '0;
     int built = model.built_ports(node);
     int packet_epoch = fates.exists(packet.id) ? fates[packet.id].epoch : -1;
+    int unsigned from = stay_start(packet);
+    int unsigned upto = kz_tb_pkg::net_vif.cycle;
+    bit usable[int];
+
+    // A neighbour message leaves only from its sender, on its port, and without the relay a
+    // routed message stops at the first mailbox it reaches
+    if (packet.control && packet.dest != node) begin
+      if (packet.neighbour) begin
+        if (!packet.by_link && packet.nbr_port inside {[1:kz_pkg::NumNetPorts]})
+          set[packet.nbr_port*3+int'(kz_pkg::LaneControl)] = 1;
+        set[int'(kz_pkg::LaneControl)] = 1;
+        return set;
+      end
+      if (packet.by_link && !control_relay) begin
+        set[int'(kz_pkg::LaneControl)] = 1;
+        return set;
+      end
+    end
+
     if (packet.in_lane == int'(kz_pkg::LaneAdaptive)) begin
-      foreach (epoch_models[e])
+      // Epochs committed at this router while the head was in it, or any when none was
+      foreach (epoch_models[e]) if (span_met(node, SpanCommitted, e, from, upto)) usable[e] = 1;
+      if (usable.size() == 0) foreach (epoch_models[e]) usable[e] = 1;
+      foreach (usable[e])
         set |= epoch_models[e].legal_set(node, packet.dest, packet.in_lane, 1'b0, 1'b0, built);
       if (recovery_allowed) begin
         if (epoch_models.exists(out_epoch))
           set |= epoch_models[out_epoch].escape_set(node, packet.dest, 1'b0,
                                                     int'(kz_pkg::LaneEscape), built);
         else
-          foreach (epoch_models[e])
+          foreach (usable[e])
             set |= epoch_models[e].escape_set(node, packet.dest, 1'b0, int'(kz_pkg::LaneEscape),
                                               built);
       end
@@ -637,9 +953,9 @@ class kz_tb_scoreboard;
     return set;
   endfunction
 
-  function void check_hop(int index, int port, kz_pkg::kz_flit_t flit, int unsigned cycle);
+  function void check_hop(int index, int port, kz_pkg::kz_flit_t flit, int unsigned id,
+                          int unsigned cycle);
     kz_pkg::kz_header_t header = kz_pkg::header_of(flit.data);
-    int unsigned id = flit.data[kz_tb_packet::IdLsb+:32];
     int node = node_of[index];
     int lane = int'(flit.lane);
     int link_end = index * kz_pkg::NumNetPorts + port - 1;
@@ -675,16 +991,30 @@ class kz_tb_scoreboard;
     if (int'(header.hops) != packet.hops + 1)
       error($sformatf("%s: hop count %0d leaving %03h, expected %0d", packet.describe(),
                       header.hops, node, packet.hops + 1));
-    if (header.control != fate.control || header.neighbour ||
-        header.eject_cause != kz_pkg::EjectNone || header.reinject != packet.reinject)
-      error($sformatf("%s: header flags %0b%0b cause %0d reinject %0b at %03h",
-                      packet.describe(), header.control, header.neighbour, header.eject_cause,
-                      header.reinject, node));
+    if (header.control != fate.control || header.neighbour != packet.neighbour ||
+        int'(header.nbr_port) != packet.nbr_port || header.eject_cause != kz_pkg::EjectNone ||
+        header.reinject != packet.reinject || header.reserved != '0)
+      error($sformatf("%s: header flags %0b%0b port %0d cause %0d reinject %0b reserved %0d at %03h",
+                      packet.describe(), header.control, header.neighbour, header.nbr_port,
+                      header.eject_cause, header.reinject, header.reserved, node));
+    if (packet.control && lane != int'(kz_pkg::LaneControl))
+      error($sformatf("%s: control message on lane %0d at %03h", packet.describe(), lane, node));
+    if (packet.control && !flit.tail)
+      error($sformatf("%s: control head without a tail at %03h", packet.describe(), node));
     if (flit.poison && !(flit.tail && fate.broken))
       error($sformatf("%s: poisoned head at %03h port %0d", packet.describe(), node, port));
 
-    // Epoch: a usable one, kept on every hop except the one that recovers the packet
-    if (!epoch_models.exists(out_epoch)) begin
+    // Epoch: a usable one, kept on every hop except the one that recovers the packet. A
+    // neighbour message is routed by no table and keeps what its sender stamped.
+    if (packet.neighbour) begin
+      if (fate.epoch >= 0 && out_epoch != fate.epoch)
+        error($sformatf("%s: epoch %0d at %03h, it carried %0d", packet.describe(), out_epoch,
+                        node, fate.epoch));
+      if (!epoch_models.exists(out_epoch)) out_epoch = epoch;
+    end else if (!epoch_models.exists(out_epoch) && packet.no_epoch && out_epoch == 0 &&
+                 lane == int'(kz_pkg::LaneAdaptive)) begin
+      out_epoch = epoch;
+    end else if (!epoch_models.exists(out_epoch)) begin
       error($sformatf("%s: epoch %0d at %03h, usable epochs%s", packet.describe(), header.epoch,
                       node, epoch_text()));
       out_epoch = epoch;
@@ -694,6 +1024,21 @@ class kz_tb_scoreboard;
     end
     hop_tables = epoch_tables[out_epoch];
     hop_model = epoch_models[out_epoch];
+
+    // A table hop reads a bank of its epoch here: an escape or control head the bank it was
+    // bound to when it was written, a recovered head the current bank
+    if (lane != int'(kz_pkg::LaneAdaptive) && !packet.neighbour && out_epoch == int'(header.epoch)) begin
+      int unsigned from = stay_start(packet);
+      if (packet.in_lane == int'(kz_pkg::LaneAdaptive)) begin
+        if (!span_met(node, SpanCommitted, out_epoch, from, cycle))
+          error($sformatf("%s: recovered at %03h into epoch %0d, which was not committed there while the head waited",
+                          packet.describe(), node, out_epoch));
+      end else if (!span_met(node, SpanLive, out_epoch, from, from) ||
+                   !span_met(node, SpanLive, out_epoch, cycle, cycle)) begin
+        error($sformatf("%s: leaves %03h with epoch %0d, which had no bank there from its arrival in cycle %0d on",
+                        packet.describe(), node, out_epoch, from));
+      end
+    end
 
     // Legal hop
     recovery_allowed = packet.in_lane == int'(kz_pkg::LaneAdaptive) &&
@@ -713,7 +1058,7 @@ class kz_tb_scoreboard;
 
     // Up*/down* order and the phase bit on escape hops
     if (lane != int'(kz_pkg::LaneAdaptive)) begin
-      bit down = hop_tables.is_down_link(node, port);
+      bit down = !packet.neighbour && hop_tables.is_down_link(node, port);
       escape_hops++;
       if (packet.in_lane == int'(kz_pkg::LaneAdaptive)) begin
         recoveries++;
@@ -726,7 +1071,7 @@ class kz_tb_scoreboard;
         error($sformatf("%s: up link from %03h port %0d after a down link", packet.describe(),
                         node, port));
       packet.went_down |= down;
-      expected_phase = packet.phase | hop_model.sets_phase(node, packet.dest, port);
+      expected_phase = packet.phase | (!packet.neighbour && hop_model.sets_phase(node, packet.dest, port));
     end else begin
       expected_phase = 0;
     end
@@ -750,7 +1095,7 @@ class kz_tb_scoreboard;
                         by_table ? 5 : 4));
     end
 
-    fates[id].epoch = out_epoch;
+    fates[id].epoch = int'(header.epoch);
     fates[id].arrived = 0;
     packet.hops++;
     packet.in_lane = lane;
@@ -770,9 +1115,22 @@ class kz_tb_scoreboard;
     bit [5:0] up = topo.live_mask(node) & ~down;
     int live = int'(up);
     bit [20:0] set = '0;
+    int unsigned from = stay_start(packet);
+
+    // Bound to no bank: written while no bank of its epoch was live, or a recovery with no
+    // current bank
+    if (packet.in_lane != int'(kz_pkg::LaneAdaptive) && !live_at(node, packet_epoch, from)) begin
+      set[packet.in_lane] = 1;
+      return set;
+    end
+    if (packet.in_lane == int'(kz_pkg::LaneAdaptive)) begin
+      bit committed = 0;
+      foreach (epoch_models[e]) if (span_met(node, SpanCommitted, e, from, from)) committed = 1;
+      if (!committed) set[int'(kz_pkg::LaneEscape)] = 1;
+    end
     if (packet.in_lane != int'(kz_pkg::LaneAdaptive) && epoch_models.exists(packet_epoch))
-      return epoch_models[packet_epoch].legal_set(node, packet.dest, packet.in_lane, packet.phase,
-                                                  1'b0, live);
+      return set | epoch_models[packet_epoch].legal_set(node, packet.dest, packet.in_lane,
+                                                        packet.phase, 1'b0, live);
     foreach (epoch_models[e])
       set |= epoch_models[e].legal_set(node, packet.dest, packet.in_lane, packet.phase,
                                        packet.in_lane == int'(kz_pkg::LaneAdaptive), live);
@@ -843,13 +1201,16 @@ class kz_tb_scoreboard;
       packet.state = PacketDelivered;
       delivered++;
     end else if (users[0].cause == kz_pkg::EjectTimeout) begin
-      if (!epoch_changing || packet.in_lane == int'(kz_pkg::LaneAdaptive) || !users[0].reinject ||
+      bit change = span_met(node, SpanChange, 0, stay_start(packet), cycle);
+      if (!change || packet.in_lane == int'(kz_pkg::LaneAdaptive) || !users[0].reinject ||
           header.eject_cause != kz_pkg::EjectTimeout)
         error($sformatf("%s: ejected at %03h for a timeout on lane %0d, epoch change %0b, reinject %0b header cause %0d",
-                        packet.describe(), node, packet.in_lane, epoch_changing,
+                        packet.describe(), node, packet.in_lane, change,
                         users[0].reinject, header.eject_cause));
       packet.state = PacketEjected;
       ejected++;
+      timeouts++;
+      timeouts_at[node]++;
       expect_count(node, ExpectTimeout, 1, 1);
     end else begin
       bit [20:0] legal = eject_set(node, packet);
@@ -863,12 +1224,32 @@ class kz_tb_scoreboard;
                         header.eject_cause));
       packet.state = PacketEjected;
       ejected++;
+      lost_paths++;
       ejections_at[node]++;
       expect_count(node, ExpectEject, 1, 1);
     end
     for (int beat = 0; beat < users.size(); beat++)
-      if (users[beat].control)
-        error($sformatf("%s: TUSER control set on beat %0d", packet.describe(), beat));
+      if (users[beat].control || users[beat].reinject != users[0].reinject ||
+          users[beat].cause != users[0].cause)
+        error($sformatf("%s: TUSER control %0b reinject %0b cause %0d on beat %0d",
+                        packet.describe(), users[beat].control, users[beat].reinject,
+                        users[beat].cause, beat));
+
+    // The user keeps an ejected packet and sends it again from this node, with its own source
+    if (!at_dest && reinject_ejected && ingress.size() > 0) begin
+      packet.state = PacketQueued;
+      packet.reinject = 1;
+      packet.hops = 0;
+      packet.in_lane = int'(kz_pkg::LaneAdaptive);
+      packet.phase = 0;
+      packet.went_down = 0;
+      packet.by_link = 0;
+      packet.at_node = node;
+      packet.recovered_at = -1;
+      fates.delete(id);
+      ingress[index].store(packet);
+      return;
+    end
 
     packet.deliver_cycle = cycle;
     flits_delivered += beats.size();
@@ -883,33 +1264,86 @@ class kz_tb_scoreboard;
     packets.delete(id);
   endfunction
 
-  // A control message read from a mailbox
+  // A control flit popped from a mailbox: delivered, or ejected there, exactly once
   function void on_mailbox(int index, bit [127:0] data, int unsigned cycle);
     kz_pkg::kz_header_t header = kz_pkg::header_of(data);
-    int unsigned id = data[kz_tb_packet::IdLsb+:32];
     int node = node_of[index];
+    int elsewhere;
+    int unsigned id;
+    int unsigned from;
     kz_tb_packet packet;
+    kz_tb_fate fate;
+    bit by_rule;
 
     last_activity = cycle;
-    if (!packets.exists(id)) begin
-      error($sformatf("mailbox %03h: %s control message %0d", node,
-                      finished_ids.exists(id) ? "repeated" : "unknown", id));
+    mailbox_pops_at[node] = mailbox_pops_at.exists(node) ? mailbox_pops_at[node] + 1 : 1;
+    id = control_at(node, data, elsewhere);
+    if (id == 0 && elsewhere < 0 && is_report(data) && int'(header.src) == node && header.hops == 0)
+      id = report_seen(node, data, cycle).id;
+    if (id == 0) begin
+      error($sformatf("mailbox %03h: control flit %0s (dest %03h src %03h hops %0d cause %0d payload %020h)",
+                      node, elsewhere >= 0 ? $sformatf("of a message last seen entering %03h", elsewhere) :
+                      "of no message in flight", header.dest, header.src, header.hops,
+                      header.eject_cause, data[127:48]));
       return;
     end
     packet = packets[id];
-    if (!fate_of(id).control) error($sformatf("%s: read from the mailbox at %03h", packet.describe(), node));
-    if (data[127:48] != packet.head_payload())
-      error($sformatf("%s: payload changed on the way to the mailbox at %03h", packet.describe(), node));
-    if (!header.control || int'(header.dest) != packet.dest || int'(header.src) != packet.src ||
-        int'(header.hops) != packet.hops)
-      error($sformatf("%s: mailbox header control %0b dest %03h src %03h hops %0d, expected hops %0d",
-                      packet.describe(), header.control, header.dest, header.src, header.hops,
-                      packet.hops));
-    if (node != packet.dest && header.eject_cause == kz_pkg::EjectNone)
-      error($sformatf("%s: in the mailbox of %03h without an ejection cause", packet.describe(), node));
-    packet.state = node == packet.dest ? PacketDelivered : PacketEjected;
+    fate = fate_of(id);
+    from = stay_start(packet);
+
+    if (!header.control || header.neighbour != packet.neighbour || int'(header.hops) != packet.hops ||
+        int'(header.nbr_port) != packet.nbr_port || header.reinject || header.reserved != '0)
+      error($sformatf("%s: mailbox header at %03h control %0b neighbour %0b port %0d hops %0d reinject %0b, expected hops %0d",
+                      packet.describe(), node, header.control, header.neighbour, header.nbr_port,
+                      header.hops, header.reinject, packet.hops));
+    if (fate.epoch >= 0 && int'(header.epoch) != fate.epoch)
+      error($sformatf("%s: epoch %0d in the mailbox at %03h, it carried %0d", packet.describe(),
+                      header.epoch, node, fate.epoch));
+
+    // Routing rules 1, 2 and 4 deliver; 3 and 5 may eject for a lost path, and a change may
+    // eject for the timeout
+    by_rule = node == packet.dest || (packet.by_link && (packet.neighbour || !control_relay));
+    case (header.eject_cause)
+      kz_pkg::EjectNone: begin
+        if (!by_rule)
+          error($sformatf("%s: in the mailbox of %03h without an ejection cause", packet.describe(),
+                          node));
+      end
+      kz_pkg::EjectLostPath: begin
+        bit legal;
+        if (by_rule) legal = 0;
+        else if (packet.neighbour)
+          legal = !(packet.nbr_port inside {[1:kz_pkg::NumNetPorts]}) ||
+              topo.neighbour(node, packet.nbr_port) < 0 ||
+              (down_ever.exists(node) && down_ever[node][packet.nbr_port-1]);
+        else legal = eject_set(node, packet) != '0 && eject_set(node, packet)[2:0] != '0;
+        if (!legal)
+          error($sformatf("%s: ejected into the mailbox of %03h for a lost path, the model has%s",
+                          packet.describe(), node, set_text(eject_set(node, packet))));
+        lost_paths++;
+        ejections_at[node]++;
+        control_ejections_at[node] = control_ejections_at.exists(node) ?
+            control_ejections_at[node] + 1 : 1;
+        expect_count(node, ExpectEject, 1, 1);
+      end
+      kz_pkg::EjectTimeout: begin
+        if (node == packet.dest || !span_met(node, SpanChange, 0, from, cycle))
+          error($sformatf("%s: ejected into the mailbox of %03h for the timeout outside an epoch change",
+                          packet.describe(), node));
+        timeouts++;
+        timeouts_at[node]++;
+        control_ejections_at[node] = control_ejections_at.exists(node) ?
+            control_ejections_at[node] + 1 : 1;
+        expect_count(node, ExpectTimeout, 1, 1);
+      end
+      default: error($sformatf("%s: cause %0d in the mailbox of %03h", packet.describe(),
+                               header.eject_cause, node));
+    endcase
+
+    packet.state = header.eject_cause == kz_pkg::EjectNone ? PacketDelivered : PacketEjected;
     packet.deliver_cycle = cycle;
     mailbox_delivered++;
+    forget_control(id);
     finished_ids[id] = 1;
     packets.delete(id);
   endfunction
@@ -931,6 +1365,10 @@ class kz_tb_scoreboard;
     end
     expect_lo.delete();
     expect_hi.delete();
+    foreach (node_of[i]) begin
+      banks_reset(node_of[i], kz_tb_pkg::net_vif.cycle);
+      mailbox_pops_at.delete(node_of[i]);
+    end
   endfunction
 
   // One router goes into reset: every packet whose head is in it or on its way into it is lost
@@ -938,6 +1376,13 @@ class kz_tb_scoreboard;
     int unsigned ids[$];
     in_reset[node] = 1;
     clear_expected(node);
+    banks_reset(node, kz_tb_pkg::net_vif.cycle);
+    mailbox_pops_at.delete(node);
+    reinjects_at.delete(node);
+    ejections_at.delete(node);
+    timeouts_at.delete(node);
+    dead_drops_at.delete(node);
+    control_ejections_at.delete(node);
     foreach (packets[id]) if (packets[id].state == PacketInFlight && packets[id].at_node == node) ids.push_back(id);
     foreach (ids[i]) lose(ids[i]);
     reset_losses += ids.size();

@@ -1,39 +1,16 @@
 // Network tests of epoch changes, control messages and the local interface
 
-// Sees link flits, link drops and egress packets ahead of the scoreboard. It gives the
-// scoreboard the tables of each packet's epoch, keeps control messages and poisoned flits
-// away from it, and handles ejected packets, which the local user stores and reinjects.
-class kz_tb_epoch_monitor;
+// Heads on the links and firmware test messages, for the checks of single tests
+class kz_tb_epoch_monitor extends kz_tb_hop_observer;
   kz_tb_env env;
   kz_tb_scoreboard sb;
   kz_topology topo;
-
-  // Tables of every epoch in use
-  kz_fw_tables tables_of[int];
-  kz_route_model model_of[int];
-
-  // Packets a fault or a reset may have destroyed, and poisoned flits seen
-  bit maybe_lost[int unsigned];
-  int unsigned poisoned_flits;
-  int unsigned lost_by_faults;
-
-  // Ejections and reinjections per node, since the node's last reset
-  int unsigned lost_path_at[int];
-  int unsigned timeouts_at[int];
-  int unsigned reinjects_at[int];
-  int unsigned mailbox_base[int];
-  int unsigned ejected_lost_path;
-  int unsigned ejected_timeout;
-  int unsigned reinjected;
-  int unsigned reinject_sent_at[int];
-  int unsigned escape_epoch[int unsigned];
 
   // Escape heads that left a router, for directed checks
   int watch_node = -1;
   int unsigned watch_from;
   int unsigned watch_until;
   int unsigned watch_departures;
-  int unsigned departures_after[int];
   int watch_stamps[$];
 
   // Control messages on the links
@@ -49,9 +26,6 @@ class kz_tb_epoch_monitor;
   int unsigned message_arrived[int unsigned];
   int unsigned messages_delivered;
   int unsigned reports_delivered;
-  int unsigned control_ejected_at[int];
-  int unsigned control_lost_path_at[int];
-  int unsigned control_timeout_at[int];
 
   // Head time per hop, from arrival on a link to departure, while measuring
   bit measuring;
@@ -62,103 +36,22 @@ class kz_tb_epoch_monitor;
     this.env = env;
     sb = env.scoreboard;
     topo = env.topo;
-    foreach (topo.nodes[i]) begin
-      lost_path_at[topo.nodes[i]] = 0;
-      timeouts_at[topo.nodes[i]] = 0;
-      reinjects_at[topo.nodes[i]] = 0;
-      reinject_sent_at[topo.nodes[i]] = 0;
-      control_ejected_at[topo.nodes[i]] = 0;
-      control_lost_path_at[topo.nodes[i]] = 0;
-      control_timeout_at[topo.nodes[i]] = 0;
-    end
   endfunction
 
   function void error(string text);
     kz_tb_pkg::tb_error(text);
   endfunction
 
-  function void add_epoch(int epoch, kz_fw_tables tables);
-    kz_route_model model = new(topo, tables);
-    int limit;
-    model.detour_table = env.detour_table;
-    tables_of[epoch] = tables;
-    model_of[epoch] = model;
-    limit = env.hop_budget + tables.diameter();
-    if (limit > sb.hop_limit) sb.hop_limit = limit;
-  endfunction
-
-  function void mark(int unsigned id);
-    if (id != 0 && sb.packets.exists(id)) maybe_lost[id] = 1;
-  endfunction
-
-  // Link flits: 1 when the flit is taken here and the scoreboard must not see it
-  function bit take_link_flit(int index, int port, kz_pkg::kz_flit_t flit, int unsigned cycle);
-    int link_end = index * kz_pkg::NumNetPorts + port - 1;
-    int lane = int'(flit.lane);
-    int node = sb.node_of[index];
+  virtual function void on_hop(int node, int link_end, kz_pkg::kz_flit_t flit,
+                               kz_tb_packet packet, int unsigned cycle);
     kz_pkg::kz_header_t header = kz_pkg::header_of(flit.data);
-    int unsigned id;
-    kz_tb_packet packet;
-    int pick;
-
-    if (flit.lane == kz_pkg::LaneControl || (flit.head && header.control)) begin
+    if (flit.lane == kz_pkg::LaneControl) begin
       control_flits++;
-      if (flit.lane != kz_pkg::LaneControl || !flit.head || !flit.tail || !header.control)
-        error($sformatf("node %03h port %0d: control flit on lane %0d head %0b tail %0b control %0b",
-                        node, port, lane, flit.head, flit.tail, header.control));
-      if (!tables_of.exists(int'(header.epoch)))
-        error($sformatf("node %03h port %0d: control flit stamped with unknown epoch %0d", node,
-                        port, header.epoch));
       if (trace_control) control_cycles[link_end].push_back(cycle);
-      return 1;
+      return;
     end
-
-    // A poisoned tail closes a packet cut by a link drop upstream
-    if (flit.poison) begin
-      poisoned_flits++;
-      mark(flit.head ? flit.data[kz_tb_packet::IdLsb+:32] : sb.open_id[link_end][lane]);
-      if (flit.tail) sb.open_id[link_end][lane] = 0;
-      return 1;
-    end
-    if (!flit.head) return 0;
-
-    id = flit.data[kz_tb_packet::IdLsb+:32];
-    if (!sb.packets.exists(id)) return 0;
-    packet = sb.packets[id];
-    if (!tables_of.exists(int'(header.epoch))) begin
-      error($sformatf("%s: stamped with unknown epoch %0d leaving %03h", packet.describe(),
-                      header.epoch, node));
-      return 0;
-    end
-
-    // An escape packet keeps its stamp from hop to hop
-    if (lane != int'(kz_pkg::LaneAdaptive) && packet.in_lane == lane && escape_epoch.exists(id) &&
-        escape_epoch[id] != header.epoch)
-      error($sformatf("%s: restamped from epoch %0d to %0d at %03h", packet.describe(),
-                      escape_epoch[id], header.epoch, node));
-
-    // Escape hops are checked against their own epoch's tables, adaptive hops against any
-    pick = int'(header.epoch);
-    if (lane == int'(kz_pkg::LaneAdaptive)) begin
-      bit recovery = packet.in_lane == int'(kz_pkg::LaneAdaptive) && sb.threshold != 0;
-      bit [20:0] legal = model_of[pick].legal_set(node, packet.dest, packet.in_lane, packet.phase,
-                                                  recovery);
-      if (!legal[port*3+lane])
-        foreach (model_of[e]) begin
-          legal = model_of[e].legal_set(node, packet.dest, packet.in_lane, packet.phase, recovery);
-          if (legal[port*3+lane]) begin
-            pick = e;
-            break;
-          end
-        end
-    end else begin
-      escape_epoch[id] = header.epoch;
-    end
-    sb.tables = tables_of[pick];
-    sb.model = model_of[pick];
-    sb.epoch = int'(header.epoch);
-
-    if (watch_node == node && lane != int'(kz_pkg::LaneAdaptive)) begin
+    if (packet == null) return;
+    if (watch_node == node && flit.lane != kz_pkg::LaneAdaptive) begin
       watch_stamps.push_back(int'(header.epoch));
       if (cycle >= watch_from && cycle < watch_until) watch_departures++;
     end
@@ -166,136 +59,6 @@ class kz_tb_epoch_monitor;
       longest_hop = cycle - packet.arrive_cycle;
       longest_hop_text = $sformatf("%s at %03h, cycle %0d", packet.describe(), node, cycle);
     end
-    return 0;
-  endfunction
-
-  // Open packets on the link and heads about to use it may be lost
-  function void on_link_dropped(int index, int port);
-    int node = sb.node_of[index];
-    int far = topo.neighbour(node, port);
-    int link_end = index * kz_pkg::NumNetPorts + port - 1;
-    int unsigned now = kz_tb_pkg::net_vif.cycle;
-    for (int lane = 0; lane < kz_pkg::NumLanes; lane++) mark(sb.open_id[link_end][lane]);
-    foreach (sb.packets[id]) begin
-      kz_tb_packet packet = sb.packets[id];
-      if (packet.state != PacketInFlight) continue;
-      if (packet.at_node == node || (packet.at_node == far && packet.by_link &&
-                                     packet.arrive_cycle + 2 >= now))
-        maybe_lost[id] = 1;
-    end
-  endfunction
-
-  // Everything the router holds, and its counters, go with a reset
-  function void on_router_reset(int node);
-    foreach (sb.packets[id]) begin
-      kz_tb_packet packet = sb.packets[id];
-      if (packet.state == PacketInFlight && packet.at_node == node) maybe_lost[id] = 1;
-    end
-    lost_path_at[node] = 0;
-    timeouts_at[node] = 0;
-    reinjects_at[node] = 0;
-    control_lost_path_at[node] = 0;
-    control_timeout_at[node] = 0;
-    if (sb.dead_drops_at.exists(node)) sb.dead_drops_at[node] = 0;
-    if (sb.ejections_at.exists(node)) sb.ejections_at[node] = 0;
-    if (env.firmware.routers.exists(node)) mailbox_base[node] = env.firmware.routers[node].mailbox_reads;
-  endfunction
-
-  function void on_inject(kz_tb_packet packet, int index, int unsigned cycle);
-    if (packet.reinject) reinjects_at[sb.node_of[index]]++;
-  endfunction
-
-  // A change window of one router: from its arm to shortly after its retire
-  function bit changing_at(int node, int unsigned cycle);
-    kz_fw_router r;
-    if (!env.firmware.routers.exists(node)) return 0;
-    r = env.firmware.routers[node];
-    if (r.arm_cycle == 0 || cycle < r.arm_cycle) return 0;
-    return r.changing || cycle <= r.retire_cycle + 100;
-  endfunction
-
-  function void on_egress(int index, bit [127:0] beats[$], kz_pkg::kz_axis_out_user_t users[$],
-                          int unsigned cycle);
-    kz_pkg::kz_header_t header = kz_pkg::header_of(beats[0]);
-    int unsigned id = beats[0][kz_tb_packet::IdLsb+:32];
-    int node = sb.node_of[index];
-    kz_tb_packet packet;
-
-    if (users[0].control) begin
-      error($sformatf("egress %03h: control message on egress (dest %03h src %03h)", node,
-                      header.dest, header.src));
-      return;
-    end
-    if (!sb.packets.exists(id) || !users[0].reinject) begin
-      if (tables_of.exists(int'(header.epoch))) sb.epoch = int'(header.epoch);
-      else error($sformatf("egress %03h: packet %0d delivered with unknown epoch %0d", node, id,
-                           header.epoch));
-      sb.on_egress(index, beats, users, cycle);
-      return;
-    end
-    packet = sb.packets[id];
-    eject(packet, index, header, beats, users, cycle);
-  endfunction
-
-  // Ejected packet: check it whole, count it by cause, and hand it to the user's storage
-  function void eject(kz_tb_packet packet, int index, kz_pkg::kz_header_t header,
-                      bit [127:0] beats[$], kz_pkg::kz_axis_out_user_t users[$], int unsigned cycle);
-    int node = sb.node_of[index];
-    kz_pkg::eject_cause_e cause = users[0].cause;
-
-    if (packet.state != PacketInFlight)
-      error($sformatf("%s: ejected at %03h while %s", packet.describe(), node, packet.state.name()));
-    if (packet.at_node != node)
-      error($sformatf("%s: ejected at %03h, last seen entering %03h", packet.describe(), node,
-                      packet.at_node));
-    if (node == packet.dest)
-      error($sformatf("%s: ejected at its destination", packet.describe()));
-    if (beats.size() != packet.length || beats[0][127:48] != packet.head_payload())
-      error($sformatf("%s: ejected at %03h with %0d beats or a changed payload", packet.describe(),
-                      node, beats.size()));
-    for (int beat = 1; beat < beats.size() && beat < packet.length; beat++)
-      if (beats[beat] != kz_tb_packet::body_beat(packet.id, beat))
-        error($sformatf("%s: beat %0d corrupted in the ejection at %03h", packet.describe(), beat,
-                        node));
-    if (header.eject_cause != cause || int'(header.src) != packet.src || int'(header.dest) != packet.dest)
-      error($sformatf("%s: ejected at %03h with header cause %0d src %03h dest %03h, TUSER cause %0d",
-                      packet.describe(), node, header.eject_cause, header.src, header.dest, cause));
-    foreach (users[beat])
-      if (!users[beat].reinject || users[beat].cause != cause)
-        error($sformatf("%s: TUSER of ejected beat %0d changes", packet.describe(), beat));
-
-    case (cause)
-      kz_pkg::EjectLostPath: begin
-        ejected_lost_path++;
-        lost_path_at[node]++;
-        sb.ejections_at[node]++;
-      end
-      kz_pkg::EjectTimeout: begin
-        ejected_timeout++;
-        timeouts_at[node]++;
-        if (!changing_at(node, cycle))
-          error($sformatf("%s: ejected for the timeout at %03h outside an epoch change",
-                          packet.describe(), node));
-      end
-      default: error($sformatf("%s: ejected at %03h with cause %0d", packet.describe(), node, cause));
-    endcase
-    sb.ejected++;
-    if (ejected_lost_path + ejected_timeout <= 50)
-      $display("cycle %0d: %s ejected at %03h, cause %0d", cycle, packet.describe(), node, cause);
-
-    // The user sends it again with its own source and payload, from a fresh start
-    packet.state = PacketQueued;
-    packet.reinject = 1;
-    packet.hops = 0;
-    packet.in_lane = int'(kz_pkg::LaneAdaptive);
-    packet.phase = 0;
-    packet.went_down = 0;
-    packet.by_link = 0;
-    packet.at_node = node;
-    packet.recovered_at = -1;
-    escape_epoch.delete(packet.id);
-    reinject_sent_at[node]++;
-    env.ingress[index].store(packet);
   endfunction
 
   // Test messages
@@ -332,25 +95,8 @@ class kz_tb_epoch_monitor;
       error($sformatf("message %0d from %03h to %03h: %s", message.serial(),
                       message_origin[message.serial()], message_dest[message.serial()],
                       message.describe()));
-    if (!tables_of.exists(int'(header.epoch)))
-      error($sformatf("message %0d stamped with unknown epoch: %s", message.serial(),
-                      message.describe()));
     message_arrived[message.serial()] = message.cycle;
     messages_delivered++;
-  endfunction
-
-  // Control flits ejected into a mailbox count with the data ejections of their cause
-  function void on_read(kz_fw_message message);
-    kz_pkg::eject_cause_e cause = message.header().eject_cause;
-    if (cause == kz_pkg::EjectNone) return;
-    control_ejected_at[message.node]++;
-    if (cause == kz_pkg::EjectLostPath) control_lost_path_at[message.node]++;
-    else if (cause == kz_pkg::EjectTimeout) begin
-      control_timeout_at[message.node]++;
-      if (!changing_at(message.node, message.cycle))
-        error($sformatf("control flit ejected for the timeout outside an epoch change: %s",
-                        message.describe()));
-    end
   endfunction
 
   function int unsigned messages_missing();
@@ -358,49 +104,6 @@ class kz_tb_epoch_monitor;
     foreach (message_dest[serial]) if (!message_arrived.exists(serial)) missing++;
     return missing;
   endfunction
-
-  // Packets still to arrive, apart from those a fault may have destroyed
-  function int unsigned outstanding();
-    int unsigned count = 0;
-    foreach (sb.packets[id])
-      if (sb.packets[id].state inside {PacketInFlight, PacketQueued} && !maybe_lost.exists(id))
-        count++;
-    return count;
-  endfunction
-
-  // Stop injecting and wait for every packet, then count the ones faults took
-  task drain(int unsigned limit);
-    int unsigned waited = 0;
-    int unsigned ids[$];
-    env.generating = 0;
-    while (waited < limit) begin
-      env.wait_cycles(32);
-      waited += 32;
-      if (env.sources_idle() && outstanding() == 0) break;
-    end
-    if (waited >= limit) begin
-      error($sformatf("drain: %0d packets left after %0d cycles", outstanding(), limit));
-      foreach (env.ingress[i])
-        if (!env.ingress[i].idle())
-          error($sformatf("drain: node %03h still holds %0d new and %0d ejected packets",
-                          topo.nodes[i], env.ingress[i].queue.size(),
-                          env.ingress[i].reinject_store.size()));
-      sb.report_stuck(20);
-      return;
-    end
-    env.wait_cycles(300);
-    foreach (sb.packets[id])
-      if (sb.packets[id].state == PacketInFlight && maybe_lost.exists(id)) ids.push_back(id);
-    foreach (ids[i]) begin
-      sb.packets[ids[i]].state = PacketLost;
-      sb.lost_ids[ids[i]] = 1;
-      sb.packets.delete(ids[i]);
-      sb.lost++;
-      lost_by_faults++;
-    end
-    $display("drain: done in %0d cycles, %0d packets lost to faults, %0d poisoned flits", waited,
-             lost_by_faults, poisoned_flits);
-  endtask
 endclass
 
 // Firmware hooks of the epoch tests
@@ -432,15 +135,11 @@ class kz_tb_epoch_hooks extends kz_fw_hooks;
   endtask
 
   virtual function void on_tables(kz_fw_tables tables, int epoch);
-    test.monitor.add_epoch(epoch, tables);
+    test.scoreboard.add_epoch_tables(tables, epoch);
   endfunction
 
   virtual function void on_message(kz_fw_message message);
     test.monitor.on_message(message);
-  endfunction
-
-  virtual function void on_read(kz_fw_message message);
-    test.monitor.on_read(message);
   endfunction
 endclass
 
@@ -489,7 +188,7 @@ class kz_tb_tests_epoch extends kz_tb_tests;
   // Bring-up with the firmware's register settings, then the agents
   task start_epoch(bit reports = 1, bit irq = 1, int gap = -1, bit learning = 1, bit mailboxes = 1);
     monitor = new(env);
-    kz_tb_pkg::epoch_monitor = monitor;
+    scoreboard.observer = monitor;
     env.reset_all(10);
     env.compute_tables();
     fw = env.firmware;
@@ -500,7 +199,6 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     fw.trace = plusarg("trace", 0) != 0;
     fw.hooks = kz_tb_epoch_hooks'(new_hooks());
     fw.adopt(env.tables, env.epoch);
-    monitor.add_epoch(env.epoch, env.tables);
     env.apply_faults();
     fork
       begin
@@ -579,12 +277,7 @@ class kz_tb_tests_epoch extends kz_tb_tests;
 
   // Helpers
   task reset_router(int node, int cycles);
-    int i = env.index(node);
-    $display("cycle %0d: router %03h held in reset for %0d cycles", env.net.cycle, node, cycles);
-    monitor.on_router_reset(node);
-    kz_tb_pkg::node_vif[i].rst_n <= 1'b0;
-    env.wait_cycles(cycles);
-    kz_tb_pkg::node_vif[i].rst_n <= 1'b1;
+    env.reset_router(node, cycles);
   endtask
 
   task fail_link(int node, int port);
@@ -638,7 +331,7 @@ class kz_tb_tests_epoch extends kz_tb_tests;
         int node = env.topo.nodes[i];
         if (!env.topo.alive(node) || fw.routers[node].excluded) continue;
         env.apb[i].read_checked(kz_pkg::RegMboxStatus, status);
-        if (status[16] || status[0]) empty = 0;
+        if (status[16] || status[0] || fw.routers[node].tx_payload.size() != 0) empty = 0;
       end
       if (!empty) begin
         env.wait_cycles(64);
@@ -657,81 +350,49 @@ class kz_tb_tests_epoch extends kz_tb_tests;
                                     dest));
   endtask
 
-  // Counters of every router against what the monitor and firmware saw, cause by cause
-  // With faults, an ejected packet that a link drop cut is discarded whole on egress, so a
-  // counter may exceed what egress showed by the packets that faults took
-  task check_counters_by_cause(bit faults);
-    int unsigned poison_total = 0, truncate_total = 0, drain_total = 0, timeout_total = 0;
-    int unsigned cut_allowance = monitor.lost_by_faults;
+  // Counters of every router: the causes the scoreboard predicts, reinjections and mailbox
+  // pushes against what the user and the firmware did
+  task check_counters_by_cause();
+    int unsigned reinjected = 0;
+    check_fault_counters();
     foreach (env.topo.nodes[i]) begin
       int node = env.topo.nodes[i];
-      int unsigned dead, bad, poison, eject, timeout, reinject, mailbox, truncate, drained, link_error;
-      int unsigned expected_mailbox, seen_eject, seen_timeout;
-      if (!env.topo.alive(node) || (fw.routers.exists(node) && fw.routers[node].excluded)) continue;
-      env.read_counter(i, kz_pkg::RegCntDeadDest, dead);
-      env.read_counter(i, kz_pkg::RegCntBadInj, bad);
-      env.read_counter(i, kz_pkg::RegCntPoison, poison);
-      env.read_counter(i, kz_pkg::RegCntEject, eject);
-      env.read_counter(i, kz_pkg::RegCntTimeout, timeout);
+      int unsigned reinject, mailbox, sent_again, popped;
+      if (!env.topo.alive(node) || scoreboard.in_reset.exists(node)) continue;
       env.read_counter(i, kz_pkg::RegCntReinject, reinject);
       env.read_counter(i, kz_pkg::RegCntMailbox, mailbox);
-      env.read_counter(i, kz_pkg::RegCntTruncate, truncate);
-      env.read_counter(i, kz_pkg::RegCntDrain, drained);
-      env.read_counter(i, kz_pkg::RegCntLinkErr, link_error);
-      expected_mailbox = fw.routers[node].mailbox_reads -
-          (monitor.mailbox_base.exists(node) ? monitor.mailbox_base[node] : 0);
-      poison_total += poison;
-      truncate_total += truncate;
-      drain_total += drained;
-      timeout_total += timeout;
-      if (dead != (scoreboard.dead_drops_at.exists(node) ? scoreboard.dead_drops_at[node] : 0))
-        kz_tb_pkg::tb_error($sformatf("node %03h: DEAD_DEST %0d, %0d seen", node, dead,
-                                      scoreboard.dead_drops_at.exists(node) ? scoreboard.dead_drops_at[node] : 0));
-      if (bad != 0) kz_tb_pkg::tb_error($sformatf("node %03h: BAD_INJECT %0d", node, bad));
-      seen_eject = monitor.lost_path_at[node] + monitor.control_lost_path_at[node];
-      seen_timeout = monitor.timeouts_at[node] + monitor.control_timeout_at[node];
-      if (eject < seen_eject || eject > seen_eject + (faults ? cut_allowance : 0))
-        kz_tb_pkg::tb_error($sformatf("node %03h: EJECT %0d, %0d lost-path ejections seen (%0d of control flits)",
-                                      node, eject, seen_eject, monitor.control_lost_path_at[node]));
-      if (timeout < seen_timeout || timeout > seen_timeout + (faults ? cut_allowance : 0))
-        kz_tb_pkg::tb_error($sformatf("node %03h: TIMEOUT %0d, %0d timeout ejections seen (%0d of control flits)",
-                                      node, timeout, seen_timeout, monitor.control_timeout_at[node]));
-      if (reinject != monitor.reinjects_at[node])
-        kz_tb_pkg::tb_error($sformatf("node %03h: REINJECT %0d, %0d reinjected packets sent", node,
-                                      reinject, monitor.reinjects_at[node]));
-      if (mailbox != expected_mailbox)
-        kz_tb_pkg::tb_error($sformatf("node %03h: MAILBOX %0d, firmware read %0d messages", node,
-                                      mailbox, expected_mailbox));
-      if (!faults && (poison != 0 || truncate != 0 || drained != 0 || link_error != 0))
-        kz_tb_pkg::tb_error($sformatf("node %03h: POISON %0d TRUNCATE %0d DRAIN %0d LINK_ERROR %0d without a fault",
-                                      node, poison, truncate, drained, link_error));
+      sent_again = scoreboard.reinjects_at.exists(node) ? scoreboard.reinjects_at[node] : 0;
+      popped = scoreboard.mailbox_pops_at.exists(node) ? scoreboard.mailbox_pops_at[node] : 0;
+      reinjected += reinject;
+      if (reinject != sent_again)
+        kz_tb_pkg::tb_error($sformatf("node %03h: CNT_REINJECT %0d, %0d reinjected packets sent",
+                                      node, reinject, sent_again));
+      if (mailbox != popped)
+        kz_tb_pkg::tb_error($sformatf("node %03h: CNT_MAILBOX %0d, %0d control flits popped", node,
+                                      mailbox, popped));
     end
-    if (poison_total > monitor.maybe_lost.size())
-      kz_tb_pkg::tb_error($sformatf("%0d poisoned packets discarded, only %0d could have been cut",
-                                    poison_total, monitor.maybe_lost.size()));
-    $display("counters: lost-path %0d timeout %0d (counted %0d) reinjected %0d poison %0d truncate %0d drain %0d",
-             monitor.ejected_lost_path, monitor.ejected_timeout, timeout_total, monitor.reinjected,
-             poison_total, truncate_total, drain_total);
+    $display("counters: lost-path %0d timeout %0d reinjected %0d", scoreboard.lost_paths,
+             scoreboard.timeouts, reinjected);
   endtask
 
-  // Common end: drain, empty mailboxes, counters, firmware errors
+  // Common end: drain, empty mailboxes, every loss explained, counters, firmware errors
   task finish_epoch(int unsigned drain_limit, bit faults, bit credits = 1);
-    monitor.drain(drain_limit);
+    drain_quiet(drain_limit);
     wait_mailboxes(4000);
     if (credits) env.check_credits();
-    foreach (env.ingress[i]) monitor.reinjected += env.ingress[i].reinjected;
-    check_counters_by_cause(faults);
+    scoreboard.resolve_losses();
+    check_counters_by_cause();
     if (monitor.messages_missing() != 0)
       kz_tb_pkg::tb_error($sformatf("%0d control messages never arrived", monitor.messages_missing()));
     if (fw.protocol_errors != 0 || fw.apb_errors != 0)
       kz_tb_pkg::tb_error($sformatf("firmware: %0d protocol errors, %0d register errors",
                                     fw.protocol_errors, fw.apb_errors));
-    if (scoreboard.lost != monitor.lost_by_faults)
-      kz_tb_pkg::tb_error($sformatf("%0d packets lost, %0d of them to faults", scoreboard.lost,
-                                    monitor.lost_by_faults));
+    if (!faults && scoreboard.lost != 0)
+      kz_tb_pkg::tb_error($sformatf("%0d packets lost without a fault", scoreboard.lost));
     fw.stop = 1;
     $display("firmware: %0d changes, %0d drain passes, %0d failed checks, %0d reports, %0d forwarded",
              fw.changes_done, fw.drain_passes, fw.drain_checks_failed, fw.reports_seen, fw.forwarded);
+    scoreboard.summary();
   endtask
 
   task traffic(int load, int ready = 100, int gaps = 0);
@@ -740,6 +401,12 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     env.set_gaps(gaps);
     env.generating = 1;
   endtask
+
+  function int unsigned reinjected_total();
+    int unsigned total = 0;
+    foreach (env.ingress[i]) total += env.ingress[i].reinjected;
+    return total;
+  endfunction
 
   function int reinject_high();
     int high = 0;
@@ -785,8 +452,6 @@ class kz_tb_tests_epoch extends kz_tb_tests;
                                     entries_second));
     if (fw.changes_done != 2) kz_tb_pkg::tb_error("epoch_switch: the changes did not finish");
     finish_epoch(20000, 0);
-    if (scoreboard.lost != 0 || monitor.maybe_lost.size() != 0)
-      kz_tb_pkg::tb_error("epoch_switch: packets lost without a fault");
   endtask
 
   // A second link fails during the drain check; the running change finishes first
@@ -1049,8 +714,8 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     env.wait_cycles(plusarg("cycles", 1000));
     finish_epoch(40000, 1);
     $display("RESULT reinject_load ejected_lost_path %0d ejected_timeout %0d reinjected %0d storage_high %0d",
-             monitor.ejected_lost_path, monitor.ejected_timeout, monitor.reinjected, reinject_high());
-    if (monitor.ejected_lost_path + monitor.ejected_timeout == 0)
+             scoreboard.lost_paths, scoreboard.timeouts, reinjected_total(), reinject_high());
+    if (scoreboard.lost_paths + scoreboard.timeouts == 0)
       kz_tb_pkg::tb_error("reinject_load: no packet was ejected");
   endtask
 
@@ -1073,7 +738,7 @@ class kz_tb_tests_epoch extends kz_tb_tests;
       scoreboard.measuring = 1;
       env.wait_cycles(window);
       scoreboard.measuring = 0;
-      monitor.drain(40000);
+      env.drain(40000);
       accepted = real'(scoreboard.window_flits) / (env.count * window);
       $display("RESULT region_one_flit offered %0.3f accepted %0.3f", load / 1000.0, accepted);
     end
@@ -1160,7 +825,8 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     env.wait_cycles(600);
     env.apb[env.index(victim)].read_checked(kz_pkg::RegDrain0, drain);
     $display("RESULT unbound_head_at_rejoin lost_path_at_victim %0d escape_departures_before_commit %0d drain0 %08h",
-             monitor.lost_path_at[victim], monitor.watch_departures, drain);
+             scoreboard.ejections_at.exists(victim) ? scoreboard.ejections_at[victim] : 0,
+             monitor.watch_departures, drain);
     if (monitor.watch_departures != 0)
       kz_tb_pkg::tb_error($sformatf("unbound_head_at_rejoin: %0d escape heads left %03h before its commit",
                                     monitor.watch_departures, victim));
@@ -1208,7 +874,7 @@ class kz_tb_tests_epoch extends kz_tb_tests;
   // Arm everywhere with the next tables, commit everywhere but the routers named
   task arm_all_commit_but(kz_fw_tables next, int held[$], ref int members[$], ref int old_bank[int]);
     int new_epoch = (fw.epoch + 1) % 16;
-    monitor.add_epoch(new_epoch, next);
+    scoreboard.add_epoch_tables(next, new_epoch);
     members.delete();
     foreach (fw.routers[node])
       if (!fw.routers[node].excluded) begin
@@ -1282,8 +948,8 @@ class kz_tb_tests_epoch extends kz_tb_tests;
                     output bit slverr, output bit ejected);
     int link_end = env.link_end(env.index(sender), port);
     int unsigned seen, waited = 0;
-    int unsigned ejected_before = monitor.control_ejected_at.exists(router) ?
-        monitor.control_ejected_at[router] : 0;
+    int unsigned ejected_before = scoreboard.control_ejections_at.exists(router) ?
+        scoreboard.control_ejections_at[router] : 0;
     seen = monitor.control_cycles.exists(link_end) ? monitor.control_cycles[link_end].size() : 0;
     monitor.trace_control = 1;
     send_message(sender, dest);
@@ -1297,8 +963,8 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     env.wait_cycles(delay);
     env.apb[env.index(router)].write(kz_pkg::RegBankCmd, command, slverr);
     env.wait_cycles(400);
-    ejected = monitor.control_ejected_at.exists(router) &&
-        monitor.control_ejected_at[router] != ejected_before;
+    ejected = scoreboard.control_ejections_at.exists(router) &&
+        scoreboard.control_ejections_at[router] != ejected_before;
   endtask
 
   // The retire lands in each cycle around the arrival of an old-epoch control head at R
@@ -1374,7 +1040,7 @@ class kz_tb_tests_epoch extends kz_tb_tests;
       fw.busy = 1;
       next = fw.compute();
       new_epoch = (fw.epoch + 1) % 16;
-      monitor.add_epoch(new_epoch, next);
+      scoreboard.add_epoch_tables(next, new_epoch);
 
       // Everyone but R changes to E+1; R only has the new tables written
       foreach (fw.routers[node]) begin
@@ -1447,8 +1113,8 @@ class kz_tb_tests_epoch extends kz_tb_tests;
       env.wait_cycles(2);
     end
     wait_settled(80000);
-    $display("RESULT two_epoch_ring timeouts %0d lost_path %0d changes %0d", monitor.ejected_timeout,
-             monitor.ejected_lost_path, fw.changes_done);
+    $display("RESULT two_epoch_ring timeouts %0d lost_path %0d changes %0d", scoreboard.timeouts,
+             scoreboard.lost_paths, fw.changes_done);
     finish_epoch(40000, 0);
   endtask
 
@@ -1525,7 +1191,7 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     old_bank = rr.current_bank;
     old_epoch = fw.epoch;
     next = fw.compute();
-    monitor.add_epoch((fw.epoch + 1) % 16, next);
+    scoreboard.add_epoch_tables(next, (fw.epoch + 1) % 16);
     fw.load_bank(r, rr.apb, next, old_bank ^ 1, 1);
 
     // D's egress held: lanes from R to D fill, and R's recovered heads wait for credits
@@ -1550,7 +1216,7 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     if (!slverr)
       kz_tb_pkg::tb_error("commit_while_recovering_head_waits: retire accepted while a recovered head of the old bank waits");
     env.egress[env.index(d)].hold_off = 0;
-    monitor.drain(20000);
+    env.drain(20000);
     foreach (monitor.watch_stamps[k]) if (monitor.watch_stamps[k] == old_epoch) stamped_old++;
     $display("RESULT commit_while_recovering_head_waits escape_heads_after_commit %0d stamped_old %0d",
              monitor.watch_stamps.size(), stamped_old);

@@ -1,9 +1,6 @@
 // Network tests of link faults, node deaths and the reset of one router, selected by +test=NAME
 
 class kz_tb_tests_fault extends kz_tb_tests;
-  // Network quiet for this long after the last flit: whatever a fault left behind is settled
-  localparam int unsigned QuietCycles = 1000;
-
   int trip_wait_limit = 4000;
 
   function new(kz_tb_env env);
@@ -101,81 +98,6 @@ class kz_tb_tests_fault extends kz_tb_tests;
 
   task mend_link(int index, int port);
     env.net.fail[env.link_end(index, port)] = 1'b0;
-  endtask
-
-  // End of a fault test: drain, settle, explain every loss and compare the counters
-  task drain_quiet(int unsigned limit);
-    int unsigned waited = 0;
-    env.generating = 0;
-    while (waited < limit) begin
-      env.wait_cycles(32);
-      waited += 32;
-      if (env.sources_idle() && scoreboard.in_flight() == 0) break;
-    end
-    if (waited >= limit) begin
-      kz_tb_pkg::tb_error($sformatf("drain: packets left after %0d cycles", limit));
-      foreach (env.ingress[i])
-        if (!env.ingress[i].idle() && env.topo.alive(env.topo.nodes[i]))
-          kz_tb_pkg::tb_error($sformatf("drain: node %03h still holds %0d packets to inject",
-                                        env.topo.nodes[i], env.ingress[i].queue.size()));
-      scoreboard.report_stuck(20);
-      return;
-    end
-    while (env.net.cycle - scoreboard.last_activity < QuietCycles && waited < limit) begin
-      env.wait_cycles(32);
-      waited += 32;
-    end
-    if (waited >= limit)
-      kz_tb_pkg::tb_error($sformatf("drain: flits still moving %0d cycles after injection stopped",
-                                    limit));
-    else $display("drain: done in %0d cycles", waited);
-  endtask
-
-  task finish_fault(int unsigned limit = 20000);
-    drain_quiet(limit);
-    env.check_credits();
-    scoreboard.resolve_losses();
-    check_fault_counters();
-    scoreboard.summary();
-  endtask
-
-  // Counters of every live router against the fault model: exact where it knows the count,
-  // within its range where a head inside a router may have been drained or rerouted
-  task check_fault_counters();
-    bit [11:0] addr[NumExpect] = '{
-      kz_pkg::RegCntTruncate,
-      kz_pkg::RegCntDrain,
-      kz_pkg::RegCntDrainFlit,
-      kz_pkg::RegCntPoison,
-      kz_pkg::RegCntDeadDest,
-      kz_pkg::RegCntEject,
-      kz_pkg::RegCntTimeout
-    };
-    string name[NumExpect] = '{"TRUNCATE", "DRAIN", "DRAIN_FLIT", "POISON", "DEAD_DEST", "EJECT",
-                               "TIMEOUT"};
-    int unsigned total[NumExpect] = '{0, 0, 0, 0, 0, 0, 0};
-    foreach (env.apb[i]) begin
-      int node = env.topo.nodes[i];
-      int unsigned bad, link_error;
-      if (!env.topo.alive(node) || scoreboard.in_reset.exists(node)) continue;
-      for (int what = 0; what < NumExpect; what++) begin
-        int unsigned value, low, high;
-        env.read_counter(i, addr[what], value);
-        scoreboard.expected_range(node, kz_tb_expect_e'(what), low, high);
-        total[what] += value;
-        if (value < low || value > high)
-          kz_tb_pkg::tb_error($sformatf("node %03h: CNT_%s %0d, expected %0s", node, name[what],
-                                        value, low == high ? $sformatf("%0d", low) :
-                                        $sformatf("%0d to %0d", low, high)));
-      end
-      env.read_counter(i, kz_pkg::RegCntBadInj, bad);
-      env.read_counter(i, kz_pkg::RegCntLinkErr, link_error);
-      if (bad != 0 || link_error != 0)
-        kz_tb_pkg::tb_error($sformatf("node %03h: counters bad injection %0d link error %0d, expected none",
-                                      node, bad, link_error));
-    end
-    $display("counters: truncate %0d drain %0d drain flits %0d poison %0d dead %0d eject %0d timeout %0d",
-             total[0], total[1], total[2], total[3], total[4], total[5], total[6]);
   endtask
 
   // Firmware: new tables for the network as it is now, loaded into bank 1 of every live router
@@ -385,7 +307,6 @@ class kz_tb_tests_fault extends kz_tb_tests;
     env.apb[index].write_checked(kz_pkg::RegMboxTxData1, payload[63:32]);
     env.apb[index].write_checked(kz_pkg::RegMboxTxData2, 32'(payload[79:64]));
     env.apb[index].write_checked(kz_pkg::RegMboxTxCmd, 32'(message.dest & 12'hFFF));
-    scoreboard.on_inject(message, index, env.net.cycle);
   endtask
 
   // Poll the destination's mailbox, then every mailbox once
@@ -409,7 +330,6 @@ class kz_tb_tests_fault extends kz_tb_tests;
     env.apb[index].read_checked(kz_pkg::RegMboxRxData2, data[95:64]);
     env.apb[index].read_checked(kz_pkg::RegMboxRxData3, data[127:96]);
     env.apb[index].write_checked(kz_pkg::RegMboxRxPop, 32'h0);
-    scoreboard.on_mailbox(index, data, env.net.cycle);
   endtask
 
   // A link breaks while a recovered head on the escape lane waits at its sender for it
@@ -580,6 +500,7 @@ class kz_tb_tests_fault extends kz_tb_tests;
       beat.tlast = next.length == 1;
       beat.tuser.first = 1'b1;
       kz_tb_pkg::node_vif[index].ingress_req = beat;
+      env.ingress[index].hold_first(next);
     end
     env.net.stray_flit[env.link_end(index, stray_port)] = stray;
     env.net.stray_credit[env.link_end(index, stray_port)] = kz_pkg::kz_credit_t'(3'b111);
