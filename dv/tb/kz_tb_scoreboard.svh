@@ -1384,8 +1384,23 @@ class kz_tb_scoreboard;
     dead_drops_at.delete(node);
     control_ejections_at.delete(node);
     foreach (packets[id]) if (packets[id].state == PacketInFlight && packets[id].at_node == node) ids.push_back(id);
-    foreach (ids[i]) lose(ids[i]);
-    reset_losses += ids.size();
+
+    // A packet whose head went in while a neighbour still sends the rest is drained there, so
+    // it stays known until the drop that follows
+    foreach (ids[i])
+      if (still_sent(ids[i])) begin
+        mark_broken(ids[i], 1'b1);
+      end else begin
+        lose(ids[i]);
+        reset_losses++;
+      end
+  endfunction
+
+  function bit still_sent(int unsigned id);
+    for (int link_end = 0; link_end < kz_tb_pkg::MaxEnds; link_end++)
+      for (int lane = 0; lane < kz_pkg::NumLanes; lane++)
+        if (open_id[link_end][lane] == id) return 1;
+    return 0;
   endfunction
 
   function void release_node(int node);
@@ -1516,6 +1531,9 @@ class kz_tb_scoreboard;
              recoveries);
     $display("scoreboard: head cycles per hop, minimal route:%s", latency_text(hop_latency_plain));
     $display("scoreboard: head cycles per hop, table route:%s", latency_text(hop_latency_table));
+    if (controls_sent + reports > 0)
+      $display("scoreboard: control messages sent %0d, fault reports %0d, mailbox pops %0d, lost-path ejections %0d, timeouts %0d",
+               controls_sent, reports, mailbox_delivered, lost_paths, timeouts);
     if (trips + truncations + drains + reset_losses + dead_losses + exposures > 0)
       $display("scoreboard: faults: trips %0d truncated %0d drained %0d (hidden heads %0d, over a return %0d) exposed %0d (escape %0d) lost to resets %0d to dead nodes %0d cut %0d mailbox %0d",
                trips, truncations, drains, hidden_drains, drains_over_return, exposures,

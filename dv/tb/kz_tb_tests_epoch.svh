@@ -392,7 +392,6 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     fw.stop = 1;
     $display("firmware: %0d changes, %0d drain passes, %0d failed checks, %0d reports, %0d forwarded",
              fw.changes_done, fw.drain_passes, fw.drain_checks_failed, fw.reports_seen, fw.forwarded);
-    scoreboard.summary();
   endtask
 
   task traffic(int load, int ready = 100, int gaps = 0);
