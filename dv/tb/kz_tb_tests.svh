@@ -144,7 +144,6 @@ class kz_tb_tests;
     env.check_credits();
     scoreboard.resolve_losses();
     check_fault_counters();
-    scoreboard.summary();
   endtask
 
   // Counters of every live router against the fault model: exact where it knows the count,

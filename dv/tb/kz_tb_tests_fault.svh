@@ -91,7 +91,7 @@ class kz_tb_tests_fault extends kz_tb_tests;
       if (port_built(0, port)) ports.push_back(port);
   endfunction
 
-  // A link down for good at one end's choice, or back after `cycles`
+  // A link held down by the test, at both ends
   task break_link(int index, int port);
     env.net.fail[env.link_end(index, port)] = 1'b1;
   endtask
@@ -598,8 +598,8 @@ class kz_tb_tests_fault extends kz_tb_tests;
     draw_drop_skews();
     start();
     start_traffic(plusarg("load", 300));
-    fail_cycle = $urandom_range(cycles / 2, 300);
-    env.wait_cycles(fail_cycle);
+    env.wait_cycles($urandom_range(cycles / 2, 300));
+    fail_cycle = env.net.cycle;
 
     if (death) begin
       int node;
