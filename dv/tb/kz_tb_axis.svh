@@ -50,21 +50,6 @@ class kz_tb_ingress;
     if (reinject_store.size() > reinject_high) reinject_high = reinject_store.size();
   endfunction
 
-  // A first beat that a test drove itself is held like our own until it is taken
-  function void hold_first(kz_tb_packet packet);
-    if (current != packet) begin
-      foreach (queue[k])
-        if (queue[k] == packet) begin
-          queue.delete(k);
-          break;
-        end
-      if (current != null) queue.push_front(current);
-      current = packet;
-    end
-    beat = 0;
-    valid = 1;
-  endfunction
-
   function bit [127:0] beat_of(kz_tb_packet packet, int beat);
     bit [127:0] data = packet.beat_data(beat);
     if (beat == 0 && packet.reinject) data[23:12] = 12'(packet.src);
@@ -116,8 +101,14 @@ class kz_tb_ingress;
 
     // TVALID stays up with the same beat until it is taken
     if (valid) return;
-    // Firmware enables a router before it commits its first bank; no packet starts between
+    // Firmware enables a router before it commits its first bank; no packet starts between.
+    // A first beat that a test put on the bus itself stays there until it is taken.
     if (beat == 0 && !(kz_tb_apb::committed.exists(node) && kz_tb_apb::committed[node])) begin
+      if (vif.ingress_req.tvalid === 1'b1) begin
+        if (current == null && queue.size() > 0) current = queue.pop_front();
+        valid = current != null;
+        if (valid) return;
+      end
       vif.ingress_req <= '0;
       return;
     end

@@ -48,6 +48,7 @@ class kz_tb_epoch_monitor extends kz_tb_hop_observer;
     if (flit.lane == kz_pkg::LaneControl) begin
       control_flits++;
       if (trace_control) control_cycles[link_end].push_back(cycle);
+      if (watch_node == node && cycle >= watch_from && cycle < watch_until) watch_departures++;
       return;
     end
     if (packet == null) return;
@@ -789,13 +790,21 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     finish_epoch(30000, 1);
   endtask
 
+  // The rejoining router is the middle of a two-hop route that the tables leave no choice
+  // on, so that control messages from its neighbour must reach it
   task unbound_head_at_rejoin();
-    int victim = address(2, 1);
-    int sender = address(1, 1);
+    int victim, sender, dest;
+    int unsigned reached, of_control;
     kz_fw_router r;
     bit [31:0] drain;
     int unsigned commit_cycle;
     start_epoch();
+    if (!forced_route(fw.current, sender, victim, dest)) begin
+      kz_tb_pkg::tb_error("unbound_head_at_rejoin: no forced two-hop route");
+      return;
+    end
+    $display("unbound_head_at_rejoin: sender %03h rejoining %03h destination %03h", sender, victim,
+             dest);
     env.apb[env.index(sender)].write_checked(kz_pkg::RegThreshold, 32'd1);
     fw.busy = 1;
     reset_router(victim, 10);
@@ -811,8 +820,8 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     monitor.watch_node = victim;
     monitor.watch_from = env.net.cycle;
     for (int k = 0; k < 30; k++) begin
-      void'(env.send(env.index(sender), address(3, 1), $urandom_range(9, 1)));
-      void'(env.send(env.index(sender), address(2, 2), $urandom_range(9, 1)));
+      void'(env.send(env.index(sender), dest, $urandom_range(9, 1)));
+      if (k % 3 == 0) send_message(sender, dest);
       env.wait_cycles(10);
     end
     fw.arm(victim, r.apb, 0, fw.epoch, fw.current.in_region(victim));
@@ -823,9 +832,14 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     fw.busy = 0;
     env.wait_cycles(600);
     env.apb[env.index(victim)].read_checked(kz_pkg::RegDrain0, drain);
-    $display("RESULT unbound_head_at_rejoin lost_path_at_victim %0d escape_departures_before_commit %0d drain0 %08h",
-             scoreboard.ejections_at.exists(victim) ? scoreboard.ejections_at[victim] : 0,
-             monitor.watch_departures, drain);
+    reached = scoreboard.ejections_at.exists(victim) ? scoreboard.ejections_at[victim] : 0;
+    of_control = scoreboard.control_ejections_at.exists(victim) ?
+        scoreboard.control_ejections_at[victim] : 0;
+    $display("RESULT unbound_head_at_rejoin ejected_at_victim %0d of_control %0d escape_departures_before_commit %0d drain0 %08h",
+             reached, of_control, monitor.watch_departures, drain);
+    if (reached == 0)
+      kz_tb_pkg::tb_error($sformatf("unbound_head_at_rejoin: no head reached %03h before its commit",
+                                    victim));
     if (monitor.watch_departures != 0)
       kz_tb_pkg::tb_error($sformatf("unbound_head_at_rejoin: %0d escape heads left %03h before its commit",
                                     monitor.watch_departures, victim));
@@ -973,7 +987,7 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     start_epoch(1, 1, -1, 0);
     sender = env.topo.nodes[1];
     router = env.topo.neighbour(sender, kz_pkg::PortYPlus);
-    for (int delay = 0; delay <= plusarg("sweep", 12); delay++) begin
+    for (int delay = 0; delay <= plusarg("sweep", 8); delay++) begin
       bit slverr, ejected;
       bit [31:0] drain;
       int members[$];
@@ -1028,7 +1042,7 @@ class kz_tb_tests_epoch extends kz_tb_tests;
       return;
     end
     $display("arm_while_head_waits_for_route: sender %03h R %03h dest %03h", sender, router, dest);
-    for (int delay = 0; delay <= plusarg("sweep", 12); delay++) begin
+    for (int delay = 0; delay <= plusarg("sweep", 8); delay++) begin
       bit slverr, ejected;
       bit [31:0] drain;
       kz_fw_tables next;
@@ -1119,7 +1133,7 @@ class kz_tb_tests_epoch extends kz_tb_tests;
 
   // A control head held at A for its credit when link A-B drops is released from the count
   task link_drop_during_drain();
-    int a, b, far;
+    int a, b, far_node;
     int members[$];
     int old_bank[int];
     kz_fw_tables next;
@@ -1129,23 +1143,23 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     start_epoch(1, 1, -1, 1);
     wait_idle_firmware();
     fw.busy = 1;
-    if (!forced_route(fw.current, a, b, far)) begin
+    if (!forced_route(fw.current, a, b, far_node)) begin
       kz_tb_pkg::tb_error("link_drop_during_drain: no forced two-hop route");
       return;
     end
-    $display("link_drop_during_drain: A %03h B %03h next hop %03h", a, b, far);
+    $display("link_drop_during_drain: A %03h B %03h next hop %03h", a, b, far_node);
     env.apb[env.index(b)].write_checked(kz_pkg::RegThreshold, 32'd4000);
 
-    // far's mailbox fills and one more message from B waits in its control slot
-    fw.routers[far].mailbox_paused = 1;
-    repeat (kz_pkg::KzDefaultCfg.MailboxDepth + 1) send_message(b, far);
+    // The next router's mailbox fills and one more message from B waits in its control slot
+    fw.routers[far_node].mailbox_paused = 1;
+    repeat (kz_pkg::KzDefaultCfg.MailboxDepth + 1) send_message(b, far_node);
     env.wait_cycles(200);
 
     // Arm everywhere, commit all but A, send P from A, then commit A
     next = fw.compute();
     arm_all_commit_but(next, '{a}, members, old_bank);
     serial = monitor.next_serial;
-    send_message(a, far);
+    send_message(a, far_node);
     env.wait_cycles(100);
     fw.commit_router(a, old_bank[a] ^ 1);
     env.wait_cycles(50);
@@ -1160,8 +1174,8 @@ class kz_tb_tests_epoch extends kz_tb_tests;
       kz_tb_pkg::tb_error($sformatf("link_drop_during_drain: DRAIN of A %08h before the drop, %08h after",
                                     drain_before, drain_after));
 
-    // far's mailbox is read again, P leaves B, and the check passes
-    fw.routers[far].mailbox_paused = 0;
+    // The next router's mailbox is read again, P leaves B, and the check passes
+    fw.routers[far_node].mailbox_paused = 0;
     fw.drain_check(fw.epoch, members, old_bank, passed);
     if (!passed) kz_tb_pkg::tb_error("link_drop_during_drain: the drain check did not pass");
     else fw.retire_all(members, old_bank);

@@ -500,7 +500,6 @@ class kz_tb_tests_fault extends kz_tb_tests;
       beat.tlast = next.length == 1;
       beat.tuser.first = 1'b1;
       kz_tb_pkg::node_vif[index].ingress_req = beat;
-      env.ingress[index].hold_first(next);
     end
     env.net.stray_flit[env.link_end(index, stray_port)] = stray;
     env.net.stray_credit[env.link_end(index, stray_port)] = kz_pkg::kz_credit_t'(3'b111);
