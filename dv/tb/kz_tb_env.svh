@@ -1,5 +1,19 @@
 // Network environment: agents, firmware bring-up, traffic, drain and end-of-test checks
 
+// Firmware hooks of every test: the scoreboard gets the tables of each new epoch before its
+// first arm, and learns arms, commits and retires from the register agent
+class kz_tb_fw_hooks extends kz_fw_hooks;
+  kz_tb_scoreboard scoreboard;
+
+  function new(kz_tb_scoreboard scoreboard);
+    this.scoreboard = scoreboard;
+  endfunction
+
+  virtual function void on_tables(kz_fw_tables tables, int epoch);
+    scoreboard.add_epoch_tables(tables, epoch);
+  endfunction
+endclass
+
 class kz_tb_env;
   int kx;
   int ky;
@@ -122,6 +136,10 @@ class kz_tb_env;
   function void compute_tables();
     firmware = new(topo, root, fault_distance);
     firmware.detour_table = detour_table;
+    begin
+      kz_tb_fw_hooks hooks = new(scoreboard);
+      firmware.hooks = hooks;
+    end
     tables = firmware.compute();
     model = new(topo, tables);
     model.detour_table = detour_table;

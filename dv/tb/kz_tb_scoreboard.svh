@@ -79,7 +79,6 @@ class kz_tb_scoreboard;
   // Tables of every epoch a router may still use
   kz_fw_tables    epoch_tables[int];
   kz_route_model  epoch_models[int];
-  bit             epoch_changing;
 
   kz_tb_packet packets[int unsigned];
   kz_tb_fate   fates[int unsigned];
@@ -209,7 +208,6 @@ class kz_tb_scoreboard;
     this.hop_budget = hop_budget;
     epoch_tables.delete();
     epoch_models.delete();
-    epoch_changing = 0;
     add_epoch(tables, model, epoch);
   endfunction
 
@@ -1193,6 +1191,9 @@ class kz_tb_scoreboard;
     end
 
     // Header as delivered
+    if (!epoch_models.exists(int'(header.epoch)) && !(packet.no_epoch && header.epoch == 0))
+      error($sformatf("%s: delivered at %03h with epoch %0d, usable epochs%s", packet.describe(),
+                      node, header.epoch, epoch_text()));
     if (int'(header.dest) != packet.dest || int'(header.src) != packet.src ||
         int'(header.hops) != packet.hops || (fate.epoch >= 0 && int'(header.epoch) != fate.epoch) ||
         header.phase != packet.phase)

@@ -108,10 +108,11 @@ class kz_tb_epoch_monitor extends kz_tb_hop_observer;
 endclass
 
 // Firmware hooks of the epoch tests
-class kz_tb_epoch_hooks extends kz_fw_hooks;
+class kz_tb_epoch_hooks extends kz_tb_fw_hooks;
   kz_tb_tests_epoch test;
 
   function new(kz_tb_tests_epoch test);
+    super.new(test.scoreboard);
     this.test = test;
   endfunction
 
@@ -134,10 +135,6 @@ class kz_tb_epoch_hooks extends kz_fw_hooks;
   virtual task before_rejoin(int node);
     test.hook_before_rejoin(node);
   endtask
-
-  virtual function void on_tables(kz_fw_tables tables, int epoch);
-    test.scoreboard.add_epoch_tables(tables, epoch);
-  endfunction
 
   virtual function void on_message(kz_fw_message message);
     test.monitor.on_message(message);

@@ -110,7 +110,6 @@ class kz_tb_tests_fault extends kz_tb_tests;
     int unsigned begin_cycle = env.net.cycle;
     next_model.detour_table = env.detour_table;
     scoreboard.add_epoch(next_tables, next_model, new_epoch);
-    scoreboard.epoch_changing = 1;
     env.firmware.apb_errors = 0;
     fork
       begin
