@@ -114,11 +114,18 @@ class kz_tb_env;
     foreach (apb[i]) kz_tb_pkg::node_vif[i].rst_n <= 1'b1;
   endtask
 
+  // The link and AXI monitors take what the routers showed up to this clock edge before the
+  // caller goes on, so a reset given to the scoreboard here comes after the router's last flit
+  task after_pins();
+    #0.1;
+  endtask
+
   // One router held in reset: what it holds is lost, and its banks and counters start again
   task reset_router(int node, int unsigned cycles);
     int i = index(node);
     $display("cycle %0d: router %03h held in reset for %0d cycles", net.cycle, node, cycles);
     kz_tb_pkg::node_vif[i].rst_n <= 1'b0;
+    after_pins();
     scoreboard.reset_node(node);
     wait_cycles(cycles);
     kz_tb_pkg::node_vif[i].rst_n <= 1'b1;

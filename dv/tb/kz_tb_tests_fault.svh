@@ -470,6 +470,7 @@ class kz_tb_tests_fault extends kz_tb_tests;
     lost_before = scoreboard.lost;
     kz_tb_pkg::node_vif[index].rst_n <= 1'b0;
     kz_tb_pkg::node_vif[index].apb_req <= req;
+    env.after_pins();
     scoreboard.reset_node(node);
     env.wait_cycles(1);
     $display("reset: node %03h at cycle %0d, %0d packets lost inside it", node, env.net.cycle,
@@ -605,6 +606,7 @@ class kz_tb_tests_fault extends kz_tb_tests;
       while (env.topo.nodes[index] == env.root);
       node = env.topo.nodes[index];
       kz_tb_pkg::node_vif[index].rst_n <= 1'b0;
+      env.after_pins();
       scoreboard.node_died(node);
       env.topo.fail_node(node);
       env.wait_cycles(1);
