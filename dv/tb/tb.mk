@@ -49,6 +49,7 @@ $(eval $(call net_test,fault_head,2d,43,+test=fault_head))
 $(eval $(call net_test,fault_control,2d,44,+test=fault_control))
 $(eval $(call net_test,fault_recovering,2d,45,+test=fault_recovering))
 $(eval $(call net_test,fault_flap,2d,46,+test=fault_flap +link_latency=6 +trips=40))
+$(eval $(call net_test,fault_flap_seed102,2d,102,+test=fault_flap +link_latency=6 +trips=40))
 $(eval $(call net_test,reset_one,2d,47,+test=reset_one))
 $(eval $(call net_test,fault_target_2d,2d,48,+test=fault_target +cycles=3000))
 $(eval $(call net_test,dead_node_runtime,2d,49,+test=fault_target +dead_node=1 +cycles=3000))
@@ -57,7 +58,7 @@ NET_TESTS := smoke uniform uniform_fault dead_node latency latency_region back_t
   egress_backpressure reset_traffic worked_example worked_example_d2 link_skew random_init \
   uniform_3d nodetour_smoke nodetour_uniform nodetour_worked_example norelay_smoke norelay_uniform \
   fault_drop_adaptive fault_drop_adaptive_l6 fault_drop_escape fault_head fault_control \
-  fault_recovering fault_flap reset_one fault_target_2d dead_node_runtime
+  fault_recovering fault_flap fault_flap_seed102 reset_one fault_target_2d dead_node_runtime
 
 # Longer runs outside CI
 $(eval $(call net_test,uniform_3d_long,3d,21,+test=uniform +load=400 +cycles=20000 +max_cycles=100000))
