@@ -88,8 +88,6 @@ class kz_tb_ingress;
           if (current.reinject) reinject_starts.push_back(cycle);
           else new_starts.push_back(cycle);
         end
-        if (kz_tb_pkg::epoch_monitor != null)
-          kz_tb_pkg::epoch_monitor.on_inject(current, index, cycle);
       end
       beats_sent++;
       beat++;
@@ -185,9 +183,7 @@ class kz_tb_egress;
       users.push_back(req.tuser);
       beats_taken++;
       if (req.tlast === 1'b1) begin
-        if (kz_tb_pkg::epoch_monitor != null)
-          kz_tb_pkg::epoch_monitor.on_egress(index, beats, users, cycle);
-        else scoreboard.on_egress(index, beats, users, cycle);
+        scoreboard.on_egress(index, beats, users, cycle);
         beats.delete();
         users.delete();
       end else if (beats.size() >= kz_pkg::MaxPacketFlits) begin

@@ -1,5 +1,19 @@
 // Network environment: agents, firmware bring-up, traffic, drain and end-of-test checks
 
+// Firmware hooks of every test: the scoreboard gets the tables of each new epoch before its
+// first arm, and learns arms, commits and retires from the register agent
+class kz_tb_fw_hooks extends kz_fw_hooks;
+  kz_tb_scoreboard scoreboard;
+
+  function new(kz_tb_scoreboard scoreboard);
+    this.scoreboard = scoreboard;
+  endfunction
+
+  virtual function void on_tables(kz_fw_tables tables, int epoch);
+    scoreboard.add_epoch_tables(tables, epoch);
+  endfunction
+endclass
+
 class kz_tb_env;
   int kx;
   int ky;
@@ -53,6 +67,7 @@ class kz_tb_env;
       ingress[i] = new(kz_tb_pkg::node_vif[i], i, node);
       egress[i] = new(kz_tb_pkg::node_vif[i], i, node);
     end
+    scoreboard.ingress = ingress;
 
     // Link latency per direction, fixed for the run by the seed
     for (int link_end = 0; link_end < kz_tb_pkg::MaxEnds; link_end++) begin
@@ -99,6 +114,24 @@ class kz_tb_env;
     foreach (apb[i]) kz_tb_pkg::node_vif[i].rst_n <= 1'b1;
   endtask
 
+  // The link and AXI monitors take what the routers showed up to this clock edge before the
+  // caller goes on, so a reset given to the scoreboard here comes after the router's last flit
+  task after_pins();
+    #0.1;
+  endtask
+
+  // One router held in reset: what it holds is lost, and its banks and counters start again
+  task reset_router(int node, int unsigned cycles);
+    int i = index(node);
+    $display("cycle %0d: router %03h held in reset for %0d cycles", net.cycle, node, cycles);
+    kz_tb_pkg::node_vif[i].rst_n <= 1'b0;
+    after_pins();
+    scoreboard.reset_node(node);
+    wait_cycles(cycles);
+    kz_tb_pkg::node_vif[i].rst_n <= 1'b1;
+    scoreboard.release_node(node);
+  endtask
+
   // Faults of the topology on the link models
   function void apply_faults();
     foreach (topo.nodes[i])
@@ -110,6 +143,10 @@ class kz_tb_env;
   function void compute_tables();
     firmware = new(topo, root, fault_distance);
     firmware.detour_table = detour_table;
+    begin
+      kz_tb_fw_hooks hooks = new(scoreboard);
+      firmware.hooks = hooks;
+    end
     tables = firmware.compute();
     model = new(topo, tables);
     model.detour_table = detour_table;
