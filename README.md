@@ -8,20 +8,21 @@ up*/down* escape routes, and keeps two table banks so that firmware can load a
 new table epoch while the old one is in use.
 
 ```
-                +---------------------------------------------------------------+
-   APB4 ------->| kz_regs ---- kz_reconfig_ctrl ---- kz_route_table            |
-                |                                   (2 x 4,096 x 18 SRAM,     |
-                |                                    dead-node bitmap)        |
-                |                                          |                  |
-                |                                   kz_route_lookup           |
-                |                                          |                  |
-   X+ X- Y+ --->| kz_input_port x7 ------+---------- kz_allocator -------+    |
-   Y- Z+ Z-     |  (16 adaptive, 10      |          (VC + switch, dead- |    |
-                |   escape, 1 control,   |           lock detector)    |    |
+                +----------------------------------------------------------------+
+   APB4 ------->| kz_regs ----- kz_reconfig_ctrl ---- kz_route_table             |
+   irq_o <------| (counters,    (banks, epochs,      (2 x 4,096 x 18 SRAM,      |
+                |  event FIFO)   resident counts)     dead-node bitmap)          |
+                |    |                                       |                   |
+                | kz_mailbox                          kz_route_lookup            |
+                | (control messages,                         |                   |
+                |  fault reports)                            |                   |
+   X+ X- Y+ --->| kz_input_port x7 ------+---------- kz_allocator --------+      |
+   Y- Z+ Z-     |  (16 adaptive, 10      |          (VC + switch, drain, |      |
+                |   escape, 1 control,   |           deadlock detector)  |      |
    AXI-Stream ->|   kz_route_minimal)    +--------> kz_crossbar -> kz_output_port x7 --> X+ .. Z-
-   ingress      |  kz_local_if ingress                                       |     --> egress
-                |  kz_local_if egress <------------------------------------ port 0   AXI-Stream
-                +---------------------------------------------------------------+
+   ingress      |  kz_local_if ingress (throttle, reinjection)          |      |
+                |  kz_local_if egress <----------------------------- port 0    --> egress
+                +----------------------------------------------------------------+     AXI-Stream
 ```
 
 ## Features
@@ -71,14 +72,18 @@ the team simulator with fixed seeds.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Zero-load head latency per hop, outside a fault region | 4 cycles | 4 cycles on all 61 hops of 4x4x1 | `make perf` (`latency_2d`) |
+| Zero-load head latency per hop, outside a fault region | 4 cycles | 4 cycles on all 61 hops of 4x4x1 and all 83 of 4x4x4 | `make perf` (`latency_2d`, `latency_3d`) |
 | Zero-load head latency per hop, inside a fault region | 5 cycles | 5 cycles on all 7 table hops (4x4x1, one failed link) | `make perf` (`latency_region`) |
 | Accepted throughput, 4x4x4 uniform random, 1 to 9 flits, no fault | at least 0.5 flits/node/cycle | 0.506 at 0.5 offered, saturating near 0.69 | `make perf` (`throughput`) |
 | Accepted throughput, 4x4x4, one failed link at fault distance 1 | at least 0.4 | 0.497 at 0.5 offered, saturating near 0.68 | `make perf` (`throughput_fault`) |
 | Accepted throughput, 4x4x4, one link at fault distance 1 failed at run time | at least 0.4 | 0.506 at 0.5 offered | `make perf` (`throughput_runtime_fault`) |
-| Target run, 4x4x4, 0.3 flits/node/cycle, one link failing at a random cycle | no loss beyond truncated and dead-node packets, no duplicate, drained within 20,000 cycles | TARGET3D | `make test-net-long` (`fault_target_3d`) |
-| Epoch switch without a fault, under traffic | no loss, no port stalled over 64 cycles | EPOCHSTALL | `make perf` (`epoch_switch_stall`) |
+| Target run, 4x4x4, 0.3 flits/node/cycle, one link failing at a random cycle | no loss beyond truncated and dead-node packets, no duplicate, drained within 20,000 cycles | link failed at cycle 2,273 of the run, firmware committed a new epoch at every router in 503 cycles, 19,721 packets delivered, 8 ejected for reinjection, no packet lost, drained 1,728 cycles after injection stopped | `make test-net-long` (`fault_target_3d`) |
+| Epoch switch without a fault, under traffic | no loss, no port stalled over 64 cycles | nothing lost, longest ingress stall 0 cycles, longest head wait at a hop 12 cycles, change done in 178 cycles (4x4x1) | `make perf` (`epoch_switch_stall`) |
+| Same run with a node dying at a random cycle | as above | passes the same checks | `make test-net-long` (`dead_node_runtime_3d`) |
 | Back-to-back one-flit packets on one lane | 1 flit/cycle | 1 flit/cycle | `make test-net` (`back_to_back`) |
+| One-flit packets, every router of 4x4x1 inside a fault region | documented limit | 0.400 accepted at 0.4 offered, 0.444 at 0.5 | `make perf` (`region_one_flit`) |
+| Control lane on a 6-cycle link | one flit per credit round trip | 0.0556 flits/cycle with the relay, 0.0588 without | `make test-net` (`control_messages`, `norelay_control_messages`) |
+| Injection gap during an epoch change, THROTTLE_GAP 20 | 20 cycles | 20 cycles between new packets, 1 cycle between reinjected ones | `make test-net` (`epoch_throttle`) |
 | Synthesis, ASAP7 slow corner, 1.876 ns | at least 150 ps of setup slack with three seeds | worst setup slack +91.6 ps (seed 0), +103.1 ps (seed 1), +106.6 ps (seed 2), no failing path | `make synth`, `make synth SYNTH_SEED=1`, `SYNTH_SEED=2` |
 | Cells and area | | 204,614 cells (47,347 registers, 2 SRAM macros), 37,132 um2 | `make synth` |
 
@@ -95,53 +100,50 @@ for binding, rerouting and the poisoned tails), the output ports (+277 for the
 held-head queues) and the allocator (+261 for blocked counters on all 21 input
 lanes and the drain flags). The egress lost its control lane (-128).
 
-CI (`.ci/run`) runs lint and the synthesis lint on the three builds, the unit
-testbenches, the network tests of `make test-net` on 4x4x1 and 4x4x4 and the
-three builds, and the mutants of the mutant table. CITIME
+CI (`.ci/run`) takes about ten minutes on eight cores. It runs lint and the
+synthesis lint on the three builds, 10 unit testbenches, the 57 network tests
+of `make test-net` on 4x4x1 and 4x4x4 and the three builds, and the 30 mutants
+of the mutant table (29 killed, one waived with its reason). The network tests
+were not run in Verilator on this release (see the known issues).
 
 ## Known issues
 
 Features of the specification that are not built yet:
 
-- Link-fault handling inside the router: the poisoned tail synthesized when a
-  link drops in mid-packet, the drain of an output whose link dropped, and the
-  re-routing of a head allocated to an output whose link dropped. Until it
-  exists, an escape or control head holding an output lane on a dropped link
-  waits for the link to return, and a flit switched in the cycle a link drops is
-  lost with its credit.
-- Retire, the resident and event counters for the drain check, and the escape
-  timeout during an epoch change. Retire is refused with PSLVERR, so a second
-  epoch change cannot be completed.
-- Control messages with the mailbox and the hardware relay. Control-lane flits
-  are routed like escape flits and delivered on egress with the control bit.
-- Injection throttling during an epoch change, the reinjection storage rule and
-  the exemption of reinjected packets from throttling.
-- The event FIFO and the interrupt; `irq_o` is held low.
-- `make pnr`, the coverage target and the formal target.
-- The rules the epoch models fixed for the RTL (see the table-epoch document):
-  arm and commit refused while the router is disabled, an escape head bound to
-  the bank of its epoch when it is written and ejected when there is none,
-  and retire refused when a head of its bank arrives in the same cycle. The
-  current RTL arms and commits while disabled and looks up the bank by epoch at
-  route compute. The eight directed cases in
-  `dv/tests/cases/epoch_counterexamples.txt` are not coded in the network
-  testbench yet, because they need retire, the drain counters and the escape
-  timeout.
+- `make pnr`, the coverage target and the formal target. The network
+  testbench builds in Verilator (`make test-net-verilator`), but that target
+  was not run on this release, and its builds took 7 minutes for 4x4x1 and 21
+  to 44 minutes for 4x4x4 on the previous one, which is too long for CI.
+
+Missed targets:
+
+- Synthesis margin: the target is at least 150 ps of setup slack with the
+  default run and two other seeds. The best figures are +91.6 ps (seed 0, a
+  32-bit event counter), +103.1 ps (seed 1, the allocation loop R6) and
+  +106.6 ps (seed 2, the lookup answer into the input lane, R7), all from
+  `make synth` on this release, with no failing path. Two restructurings of
+  the allocation loop (a log-depth round-robin arbiter, and the grant as the
+  last select into the front register) gave worse figures and were dropped.
+  Registering both prepared front states and selecting with the registered
+  grant is the next step, at about 1,200 registers.
 
 Defects and weaknesses:
 
-- Clearing `CTRL.enable` while the local node has part of a packet in the local
-  input buffer leaves that lane's packet open, and the next local packet is
-  joined to it. This is fixed by the poisoned tail on link drop above.
-- The allocation loop (R6) meets the clock with the default synthesis run but
-  missed it by 40.5 ps with one other synthesis seed. It has no margin for
-  layout yet.
-- A write that clears a counter can lose an event counted in the same cycles.
+- No finite worst-case reinjection storage follows from the router alone,
+  because ejection does not wait for the user. The specification states the
+  rule the user must follow instead (accept egress regardless of ingress, size
+  the store for the longest time reinjection can be blocked, drop and count
+  when it is full). In the network test `reinject_load` the store of one node
+  reached 41 packets.
+- An adaptive head whose live candidates all die while it waits is not handed
+  back to route compute, so it waits for the blocked-head threshold even when
+  another minimal link is up.
 - The credit loop measures 19 cycles on a 6-cycle link against the plan's
   2L + 6 = 18, so the adaptive lane reaches about 0.86 flits per cycle there
   instead of full rate. The back-to-back test uses 4-cycle links.
-- A reset of one router alone under traffic is not tested, because its
-  neighbours need the link-fault handling above. The network test
-  `reset_traffic` resets every router together.
-- The one-flit saturation figure inside a fault region and the escape and
-  control lane rates are documented in the design review but not measured yet.
+- The escape lane rate of the design review's R12 is documented but not
+  measured.
+- The 24-bit event counter of a bank is not simulated through its wrap.
+- A multi-flit packet on port 0's control lane would never be shown, because
+  port 0 waits for the tail and the lane has one slot. Control messages are one
+  flit and only the mailbox writes that lane, so this cannot occur at the pins.
