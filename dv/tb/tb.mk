@@ -130,6 +130,9 @@ NET_PERF := $(NET_DIR)/perf
 NET_PERF_RUNS := throughput throughput_fault throughput_runtime_fault latency_2d latency_region \
   latency_3d speed_single speed_2d speed_3d
 NET_PERF_RUNS += $(NET_PERF_RUNS_EPOCH)
+NET_PERF_RUNS += fault_target node_death
+NET_PERF_SIM_fault_target := sim 3d 50 +test=fault_target +load=300 +cycles=6000
+NET_PERF_SIM_node_death := sim 3d 51 +test=fault_target +dead_node=1 +load=300 +cycles=6000
 NET_PERF_SIM_throughput := sim 3d 31 +test=throughput +load_first=100 +load_step=100 +load_last=1200
 NET_PERF_SIM_throughput_fault := sim 3d 32 +test=throughput +fail_links=1 +load_first=100 +load_step=100 +load_last=1200
 NET_PERF_SIM_throughput_runtime_fault := sim 3d 39 +test=fault_throughput +load=500

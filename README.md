@@ -77,9 +77,9 @@ the team simulator with fixed seeds.
 | Accepted throughput, 4x4x4 uniform random, 1 to 9 flits, no fault | at least 0.5 flits/node/cycle | 0.506 at 0.5 offered, saturating near 0.69 | `make perf` (`throughput`) |
 | Accepted throughput, 4x4x4, one failed link at fault distance 1 | at least 0.4 | 0.497 at 0.5 offered, saturating near 0.68 | `make perf` (`throughput_fault`) |
 | Accepted throughput, 4x4x4, one link at fault distance 1 failed at run time | at least 0.4 | 0.506 at 0.5 offered | `make perf` (`throughput_runtime_fault`) |
-| Target run, 4x4x4, 0.3 flits/node/cycle, one link failing at a random cycle | no loss beyond truncated and dead-node packets, no duplicate, drained within 20,000 cycles | link failed at cycle 2,273 of the run, firmware committed a new epoch at every router in 503 cycles, 19,721 packets delivered, 8 ejected for reinjection, no packet lost, drained 1,728 cycles after injection stopped | `make test-net-long` (`fault_target_3d`) |
+| Target run, 4x4x4, 0.3 flits/node/cycle, one link failing at a random cycle | no loss beyond truncated and dead-node packets, no duplicate, drained within 20,000 cycles | link failed at cycle 2,273 of the run, firmware committed a new epoch at every router in 503 cycles, 19,721 packets delivered, 8 ejected for reinjection, no packet lost, drained 1,728 cycles after injection stopped | `make test-net-long` (`fault_target_3d`), the same run as `make perf` (`fault_target`) |
 | Epoch switch without a fault, under traffic | no loss, no port stalled over 64 cycles | nothing lost, longest ingress stall 0 cycles, longest head wait at a hop 12 cycles, change done in 178 cycles (4x4x1) | `make perf` (`epoch_switch_stall`) |
-| Same run with a node dying at a random cycle | as above | passes the same checks | `make test-net-long` (`dead_node_runtime_3d`) |
+| Same run with a node dying at a random cycle | as above | passes the same checks | `make test-net-long` (`dead_node_runtime_3d`), the same run as `make perf` (`node_death`) |
 | Back-to-back one-flit packets on one lane | 1 flit/cycle | 1 flit/cycle | `make test-net` (`back_to_back`) |
 | One-flit packets, every router of 4x4x1 inside a fault region | documented limit | 0.400 accepted at 0.4 offered, 0.444 at 0.5 | `make perf` (`region_one_flit`) |
 | Control lane on a 6-cycle link | one flit per credit round trip | 0.0556 flits/cycle with the relay, 0.0588 without | `make test-net` (`control_messages`, `norelay_control_messages`) |
