@@ -77,6 +77,7 @@ package kz_pkg;
     int unsigned LinkSettleCycles;
     int unsigned MailboxDepth;
     int unsigned EventDepth;
+    int unsigned BankEventBits;
     bit          DetourTable;
     bit          ControlRelay;
   } kz_cfg_t;
@@ -91,6 +92,7 @@ package kz_pkg;
     LinkSettleCycles:    16,
     MailboxDepth:        4,
     EventDepth:          16,
+    BankEventBits:       BankEventWidth,
     DetourTable:         `KZ_DETOUR_TABLE,
     ControlRelay:        `KZ_CONTROL_RELAY
   };

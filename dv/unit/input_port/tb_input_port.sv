@@ -47,6 +47,7 @@ module tb_input_port;
       LinkSettleCycles: KzDefaultCfg.LinkSettleCycles,
       MailboxDepth: KzDefaultCfg.MailboxDepth,
       EventDepth: KzDefaultCfg.EventDepth,
+      BankEventBits: KzDefaultCfg.BankEventBits,
       DetourTable: 1'b0,
       ControlRelay: 1'b0
   };

@@ -13,6 +13,7 @@ module tb_output_port;
     LinkSettleCycles: 16,
     MailboxDepth: 2,
     EventDepth: 16,
+    BankEventBits: BankEventWidth,
     DetourTable: 1'b1,
     ControlRelay: 1'b1
   };
