@@ -16,7 +16,7 @@ DEFINES_full :=
 DEFINES_nodetour := +define+KZ_DETOUR_TABLE=0
 DEFINES_norelay := +define+KZ_CONTROL_RELAY=0
 
-.PHONY: all ci lint elab test test-unit test-net mutants synth model pnr clean
+.PHONY: all ci lint elab test test-unit test-net mutants formal synth model pnr clean
 all: lint elab test
 
 # What CI runs: every check, then one summary of the test and mutant results
@@ -48,6 +48,9 @@ include dv/tb/tb.mk
 
 # Model checking of the table-epoch protocol, outside CI
 include model/model.mk
+
+# Formal proofs of the control units
+include $(KZ_ROOT)/formal/formal.mk
 
 test: test-unit test-net
 	$(KZ_ROOT)/dv/bin/summarize $(BUILD_DIR)/results $(KZ_ROOT)/dv/known_failures.txt
