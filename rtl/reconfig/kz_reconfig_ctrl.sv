@@ -37,6 +37,11 @@ module kz_reconfig_ctrl
 
   localparam int unsigned EntryWidth = entry_width(Cfg);
   localparam int unsigned TreeLeaves = 16;
+  localparam int unsigned EventBits = Cfg.BankEventBits;
+
+  if (EventBits < 1 || EventBits > BankEventWidth) begin : g_bad_event_bits
+    $fatal(1, "bank event counter of %0d bits does not fit the drain status", EventBits);
+  end
 
   // Bank command fields in the write data
   localparam int unsigned CmdLsb = 0;
@@ -138,7 +143,7 @@ module kz_reconfig_ctrl
   logic [NumBanks-1:0][ResidentWidth-1:0] dec_sum_q;
   logic [NumBanks-1:0] moved_q;
   logic [NumBanks-1:0][ResidentWidth-1:0] resident_q;
-  logic [NumBanks-1:0][BankEventWidth-1:0] events_q;
+  logic [NumBanks-1:0][EventBits-1:0] events_q;
 
   // Pairwise adder tree, so the sum is four adders deep and not fourteen
   function automatic logic [ResidentWidth-1:0] tree_sum(
@@ -186,7 +191,7 @@ module kz_reconfig_ctrl
         dec_sum_q[b] <= dec_sum[b];
         moved_q[b] <= (inc_sum[b] != '0) || (dec_sum[b] != '0);
         resident_q[b] <= resident_q[b] + inc_sum_q[b] - dec_sum_q[b];
-        events_q[b] <= events_q[b] + BankEventWidth'(moved_q[b]);
+        events_q[b] <= events_q[b] + EventBits'(moved_q[b]);
       end
     end
   end
@@ -367,7 +372,7 @@ module kz_reconfig_ctrl
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_drain
     assign drain_o[b].resident = resident_q[b];
-    assign drain_o[b].events   = events_q[b];
+    assign drain_o[b].events   = BankEventWidth'(events_q[b]);
   end
 
   // Assertions
@@ -421,6 +426,12 @@ module kz_reconfig_ctrl
     a_free_bank_empty :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       bank_o[b].state == BankFree |-> resident_q[b] == '0);
+    a_epoch_kept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bank_q[b].state != BankFree && bank_next[b].state != BankFree |=> $stable(bank_q[b].epoch));
+    a_event_step :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      1'b1 |=> events_q[b] == $past(events_q[b]) + EventBits'($past(moved_q[b])));
   end
 `endif
 
