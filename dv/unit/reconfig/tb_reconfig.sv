@@ -4,6 +4,21 @@ module tb_reconfig;
   import kz_pkg::*;
 
   localparam kz_cfg_t Cfg = KzDefaultCfg;
+  localparam int unsigned NarrowBits = 4;
+  localparam kz_cfg_t NarrowCfg = '{
+    AdaptiveDepth: Cfg.AdaptiveDepth,
+    EscapeDepth: Cfg.EscapeDepth,
+    ControlDepth: Cfg.ControlDepth,
+    EgressAdaptiveDepth: Cfg.EgressAdaptiveDepth,
+    EgressEscapeDepth: Cfg.EgressEscapeDepth,
+    LinkHoldCycles: Cfg.LinkHoldCycles,
+    LinkSettleCycles: Cfg.LinkSettleCycles,
+    MailboxDepth: Cfg.MailboxDepth,
+    EventDepth: Cfg.EventDepth,
+    BankEventBits: NarrowBits,
+    DetourTable: Cfg.DetourTable,
+    ControlRelay: Cfg.ControlRelay
+  };
   localparam int unsigned EntryWidth = entry_width(Cfg);
   localparam int unsigned WordWidth = 2 * EntryWidth;
   localparam int unsigned WordAddrWidth = TableIndexWidth - 1;
@@ -40,6 +55,7 @@ module tb_reconfig;
     SeenIllegalOp,
     SeenBackToBack,
     SeenResetMidOp,
+    SeenNarrowWrap,
     NumSeen
   } seen_e;
 
@@ -67,6 +83,21 @@ module tb_reconfig;
   node_t [NumDeadReads-1:0] dead_addr;
   logic [NumDeadReads-1:0] dead;
 
+  // Same controller with a 4-bit event counter, on the same inputs
+  kz_cfg_rsp_t narrow_rsp;
+  kz_bank_t [NumBanks-1:0] narrow_bank;
+  logic narrow_region;
+  epoch_t narrow_epoch;
+  kz_drain_status_t [NumBanks-1:0] narrow_drain;
+  logic narrow_change;
+  logic [NumBanks-1:0] narrow_ram_en;
+  logic [NumBanks-1:0] narrow_ram_we;
+  logic [NumBanks-1:0][WordAddrWidth-1:0] narrow_ram_addr;
+  logic [NumBanks-1:0][WordWidth-1:0] narrow_ram_wdata;
+  logic narrow_bitmap_we;
+  logic [BitmapIndexWidth-1:0] narrow_bitmap_word;
+  logic [BitmapWordWidth-1:0] narrow_bitmap_wdata;
+
   kz_reconfig_ctrl #(
     .Cfg(Cfg)
   ) u_reconfig (
@@ -90,6 +121,46 @@ module tb_reconfig;
     .bitmap_word_o  (bitmap_word),
     .bitmap_wdata_o (bitmap_wdata),
     .bitmap_rdata_i (bitmap_rdata)
+  );
+
+  // Its RAM requests equal those of the full-width controller, so it reads the same table
+  kz_reconfig_ctrl #(
+    .Cfg(NarrowCfg)
+  ) u_narrow (
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .enable_i       (enable),
+    .count_i        (count),
+    .cfg_req_i      (cfg_req),
+    .cfg_rsp_o      (narrow_rsp),
+    .bank_o         (narrow_bank),
+    .region_o       (narrow_region),
+    .current_epoch_o(narrow_epoch),
+    .drain_o        (narrow_drain),
+    .change_o       (narrow_change),
+    .ram_en_o       (narrow_ram_en),
+    .ram_we_o       (narrow_ram_we),
+    .ram_addr_o     (narrow_ram_addr),
+    .ram_wdata_o    (narrow_ram_wdata),
+    .ram_rdata_i    (ram_rdata),
+    .bitmap_we_o    (narrow_bitmap_we),
+    .bitmap_word_o  (narrow_bitmap_word),
+    .bitmap_wdata_o (narrow_bitmap_wdata),
+    .bitmap_rdata_i (bitmap_rdata)
+  );
+
+  // Port rules of both controllers, a new drain window as soon as one closes
+  bind kz_reconfig_ctrl kz_reconfig_checker #(
+    .EventBits(EventBits)
+  ) u_checker (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .count_i       (count_i),
+    .cfg_req_i     (cfg_req_i),
+    .cfg_rsp_o     (cfg_rsp_o),
+    .bank_o        (bank_o),
+    .drain_o       (drain_o),
+    .window_start_i(1'b1)
   );
 
   // The lookup port stays idle here
@@ -313,6 +384,28 @@ module tb_reconfig;
         errors++;
       end
     end
+    // The narrow controller differs only in the event counter, which wraps at 2^4
+    for (int b = 0; b < NumBanks; b++) begin
+      if (narrow_drain[b].resident !== drain[b].resident ||
+          narrow_drain[b].events !== BankEventWidth'(view_events[b] % (1 << NarrowBits))) begin
+        $error("bank %0d narrow drain view: resident %0d events %0d, want %0d %0d", b,
+               narrow_drain[b].resident, narrow_drain[b].events, view_resident[b],
+               view_events[b] % (1 << NarrowBits));
+        errors++;
+      end
+    end
+    if (narrow_rsp !== cfg_rsp || narrow_bank !== bank || narrow_region !== region ||
+        narrow_epoch !== current_epoch || narrow_change !== change ||
+        narrow_ram_en !== ram_en || narrow_ram_we !== ram_we || narrow_ram_addr !== ram_addr ||
+        narrow_ram_wdata !== ram_wdata || narrow_bitmap_we !== bitmap_we ||
+        narrow_bitmap_word !== bitmap_word || narrow_bitmap_wdata !== bitmap_wdata) begin
+      $error("narrow controller differs outside its event counter");
+      errors++;
+    end
+    if (view_events[0] >= (1 << NarrowBits) || view_events[1] >= (1 << NarrowBits)) begin
+      seen[SeenNarrowWrap]++;
+    end
+
     if (change !== (bank_model[0].state inside {BankLoaded, BankDraining} ||
                     bank_model[1].state inside {BankLoaded, BankDraining})) begin
       $error("change flag %b with banks %s %s", change, bank_model[0].state.name(),
@@ -558,6 +651,58 @@ module tb_reconfig;
     do_op(CfgTableRead, bank_sel, index ^ 1, '0, rsp);
   endtask
 
+  // Firmware drain check of bank 0: a first read, a second one `distance` cycles
+  // later, and count changes in `changes` cycles from the cycle before the first
+  // read. The changes alternate between +1 and -1, so both reads see a count of
+  // zero, and the event counters alone tell whether the bank moved.
+  task automatic drain_check(input int unsigned distance, input int unsigned changes);
+    kz_drain_status_t first_full;
+    kz_drain_status_t first_narrow;
+    kz_drain_status_t second_full;
+    kz_drain_status_t second_narrow;
+    bit full_drained;
+    bit narrow_drained;
+    bit want_full;
+    bit want_narrow;
+
+    repeat (4) tick();
+    for (int unsigned i = 0; i <= distance + 1; i++) begin
+      if (i == 1) begin
+        first_full   = drain[0];
+        first_narrow = narrow_drain[0];
+      end
+      if (i == distance + 1) begin
+        second_full   = drain[0];
+        second_narrow = narrow_drain[0];
+      end
+      if (i < changes) begin
+        count[0].inc[0] = DeltaWidth'(i % 2 == 0);
+        count[0].dec[0] = DeltaWidth'(i % 2 == 1);
+      end
+      tick();
+    end
+
+    full_drained = first_full.resident == '0 && second_full.resident == '0 &&
+        first_full.events == second_full.events;
+    narrow_drained = first_narrow.resident == '0 && second_narrow.resident == '0 &&
+        first_narrow.events == second_narrow.events;
+    want_full = changes % (1 << BankEventWidth) == 0;
+    want_narrow = changes % (1 << NarrowBits) == 0;
+    $display("drain check, reads %0d cycles apart, %0d changes: %0d-bit counter %s, %0d-bit %s",
+             distance, changes, BankEventWidth, full_drained ? "drained" : "not drained",
+             NarrowBits, narrow_drained ? "drained" : "not drained");
+    if (full_drained != want_full || narrow_drained != want_narrow) begin
+      $error("drain check: drained %b %b, want %b %b", full_drained, narrow_drained, want_full,
+             want_narrow);
+      errors++;
+    end
+    if (distance < (1 << NarrowBits) && changes != 0 && narrow_drained) begin
+      $error("drain check passed after %0d changes with reads %0d cycles apart", changes,
+             distance);
+      errors++;
+    end
+  endtask
+
   task automatic random_op();
     kz_cfg_rsp_t rsp;
     int unsigned pick;
@@ -765,6 +910,23 @@ module tb_reconfig;
       $error("counts %h or banks %h not cleared by the reset", drain, bank);
       errors++;
     end
+
+    // Drain checks inside the bound of the 4-bit counter, at it and beyond it
+    apply_reset(0);
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdArm, 1'b0, 4'd1, 1'b0), rsp);
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdCommit, 1'b0, 4'd0, 1'b0), rsp);
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdArm, 1'b1, 4'd2, 1'b0), rsp);
+    do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdCommit, 1'b0, 4'd0, 1'b0), rsp);
+    expect_state(0, BankDraining);
+    drain_check(15, 0);
+    for (int unsigned changes = 2; changes < (1 << NarrowBits); changes += 2) begin
+      drain_check((1 << NarrowBits) - 1, changes);
+    end
+    drain_check(1 << NarrowBits, (1 << NarrowBits) - 2);
+    drain_check(1 << NarrowBits, 1 << NarrowBits);
+    drain_check((1 << NarrowBits) + 4, 1 << NarrowBits);
+    drain_check((1 << NarrowBits) + 4, (1 << NarrowBits) + 2);
+    drain_check(3 << NarrowBits, 2 << NarrowBits);
 
     // Random operations and deltas, resets now and then, some in the middle of an operation
     for (int round = 0; round < 40; round++) begin
