@@ -288,6 +288,8 @@ module kz_route_lookup
     logic escape_q;
     lane_e lane_q;
     epoch_t epoch_q;
+    logic bound_q;
+    logic bank_q;
 
     assign response = rsp_o[p];
     assign grant_sources = {direct_req[p], bank_gnt[1][p], bank_gnt[0][p]};
@@ -298,11 +300,15 @@ module kz_route_lookup
         escape_q <= 1'b0;
         lane_q <= LaneAdaptive;
         epoch_q <= '0;
+        bound_q <= 1'b0;
+        bank_q <= 1'b0;
       end else begin
         granted_q <= gnt_o[p];
         escape_q <= req_i[p].kind == LookupEscape;
         lane_q <= req_i[p].lane;
         epoch_q <= req_i[p].epoch;
+        bound_q <= req_i[p].bound;
+        bank_q <= req_i[p].bank;
       end
     end
 
@@ -321,6 +327,9 @@ module kz_route_lookup
     a_escape_epoch :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       response.valid && escape_q && response.route.stamp |-> response.route.epoch == epoch_q);
+    a_escape_bound_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      response.valid && escape_q && bound_q |-> response.route.bound && response.route.bank == bank_q);
     a_eject_has_cause :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       response.valid |-> response.route.eject == (response.route.eject_cause != EjectNone));

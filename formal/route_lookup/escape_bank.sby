@@ -1,0 +1,16 @@
+# prove: a bound head's bank stays live with its epoch; its escape lookup reads that bank and answers with its bank and epoch; live banks have distinct epochs
+[options]
+mode prove
+depth 14
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL -f kz_router.f kz_reconfig_checker.sv lookup_formal.sv --top lookup_formal
+prep -top lookup_formal
+
+[files]
+../../rtl/kz_router.f
+../../dv/unit/reconfig/kz_reconfig_checker.sv
+lookup_formal.sv
