@@ -305,6 +305,11 @@ module kz_mailbox
   a_rx_credit_conserved :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     enable |-> int'(pending_q) + int'(rx_count) <= int'(Depth));
+  a_rx_no_credit_disabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !enable |-> !rx_credit_o);
+  a_rx_credits_after_enable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    enable_rise |=> int'(pending_q) + int'(rx_count) == int'(Depth));
   a_rx_one_flit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     rx_push |-> rx_flit_i.head && rx_flit_i.tail);

@@ -66,6 +66,21 @@ module tb_mailbox;
     .events_o       (events)
   );
 
+  // Receive FIFO and credit rules at the mailbox ports
+  bind kz_mailbox kz_mailbox_checker #(
+    .Depth(Depth)
+  ) u_checker (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .enable_i     (enable),
+    .rx_flit_i    (rx_flit_i),
+    .rx_credit_i  (rx_credit_o),
+    .pop_i        (cmd_i.pop),
+    .status_i     (status_o),
+    .pending_i    (pending_q),
+    .watch_index_i('0)
+  );
+
   initial begin
     clk = 1'b0;
     forever #(ClkPeriod / 2) clk = ~clk;
