@@ -163,6 +163,55 @@ module kz_event_fifo
     drop |=> overflow_q);
   a_kind_legal : assert property (@(posedge clk_i) disable iff (!rst_ni)
     push |-> entry.kind != EventNone);
+  a_event_waits : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    1'b1 |=> ($past(events_i) & ~pending_q) == '0);
+  a_pick_waiting : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (picked & ~pending_q) == '0);
+  a_drop_when_full : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    drop == (push && int'(count_o) == int'(Depth) && !pop_i));
+  a_count_step : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    1'b1 |=> count_o == $past(count_o) + CountWidth'($past(push && !drop))
+      - CountWidth'($past(pop_i)));
+  a_overflow_sticky : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    1'b1 |=> overflow_o == ($past(drop) || ($past(overflow_o) && !$past(overflow_clear_i))));
+  a_overflow_event : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    1'b1 |=> overflow_event_o == $past(drop));
+
+  for (genvar k = 0; k < NumKinds; k++) begin : g_stamp_assert
+    a_stamp_of_oldest : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      remaining[k] == '0 && events_i[k] != '0 |=> stamp_q[k] == $past(time_i));
+    a_stamp_kept : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      remaining[k] != '0 |=> $stable(stamp_q[k]));
+  end
+
+  // Watched entry: the next one stored once the last watched one is read, with
+  // the entries ahead of it counted down by the reads
+  logic watch_busy_q;
+  entry_t watch_entry_q;
+  logic [CountWidth-1:0] watch_ahead_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_busy_q  <= 1'b0;
+      watch_entry_q <= '0;
+      watch_ahead_q <= '0;
+    end else if (!watch_busy_q) begin
+      if (push && !drop) begin
+        watch_busy_q  <= 1'b1;
+        watch_entry_q <= entry;
+        watch_ahead_q <= count_o - CountWidth'(pop_i);
+      end
+    end else if (pop_i) begin
+      if (watch_ahead_q == '0) begin
+        watch_busy_q <= 1'b0;
+      end else begin
+        watch_ahead_q <= watch_ahead_q - 1'b1;
+      end
+    end
+  end
+
+  a_entry_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    watch_busy_q && pop_i && watch_ahead_q == '0 |-> head == watch_entry_q);
 `endif
   // verilog_format: on
 
