@@ -155,12 +155,24 @@ A router that has no bank of the old epoch in the first pass (it was reset and
 rejoined without it) is skipped. Such a router ejects any old-epoch packet that
 reaches it.
 
+The two reads of one router must be fewer than 2\ :sup:`BankEventBits` cycles
+apart, which is 2\ :sup:`24` cycles (about 31 ms at 533 MHz) in the shipped
+builds. The event counter adds at most one per cycle, so within that distance
+it cannot come back to the value of the first read once the count has changed.
+Further apart it can wrap to that value, and a bank that is still in use would
+pass the check. When firmware cannot keep the two reads of a router that close,
+it must count the check as failed and start both passes again. The unit
+testbench of the controller shows this with a 4-bit counter: reads 15 cycles
+apart always see a change, while reads 16 or more cycles apart with 16 changes
+between them see the same value.
+
 The rule holds because a packet is counted somewhere at every moment. Take any
 packet of the old epoch still in the network at the end of the first pass, and
 the router that counts it then. That router read zero in its first pass, so the
 packet arrived after that read and its event counter moved before the second
-pass. A reset clears the counter and can make it read the same value again,
-which is why a reset during the check fails the check.
+pass, which then reads another value because the reads are close enough. A
+reset clears the counter and can make it read the same value again, which is
+why a reset during the check fails the check.
 
 Faults during a change
 ----------------------

@@ -1008,8 +1008,18 @@ counted at the output port until its credit returns. The counting rules are in
 bank 0 and bank 1, read together in one access. A change of the count in cycle
 *t* shows in the register from cycle *t*\ +2. The event counter adds one in
 every cycle in which the bank's count changes, whatever the number of changes
-in that cycle, and wraps at 2\ :sup:`24`. A reset clears both fields of both
-banks and frees both banks.
+in that cycle. It has ``BankEventBits`` bits, a field of the configuration
+struct that is 24 in the shipped builds, and wraps at 2\ :sup:`BankEventBits`.
+Narrower counters are built only for tests, and the upper bits of the 24-bit
+field then read as 0. A reset clears both fields of both banks and frees both
+banks.
+
+Because the counter adds at most one per cycle, two reads fewer than
+2\ :sup:`BankEventBits` cycles apart show different values whenever a change
+of the count reached the register between them. Reads further apart can find
+the counter wrapped back to the first value, so the two reads of one bank in a
+drain check must be fewer than 2\ :sup:`BankEventBits` cycles apart
+(16,777,216 cycles, about 31 ms at 533 MHz, in the shipped builds).
 
 A retire taken in cycle *t* is accepted only when the bank is draining, its
 count is zero, no change of its count happened in cycle *t*\ -1, and no
