@@ -29,6 +29,8 @@ def stated_mode(sby):
     if match.group(1) == "prove":
         if options.get("mode") != "prove":
             return None, "first line says prove, options say mode %s" % options.get("mode")
+        if "depth" in options:
+            return "prove k %s" % options["depth"], None
         return "prove", None
     depth = match.group(2)
     if options.get("mode") != "bmc" or options.get("depth") != depth:
