@@ -43,12 +43,8 @@ module event_fifo_formal
     .overflow_event_o(overflow_event)
   );
 
-  // Reset first, then reads of a non-empty FIFO only
-  logic started_q = 1'b0;
-
-  always_ff @(posedge clk_i) started_q <= 1'b1;
-
-  // Free constants: registers with no initial value that hold it
+  // Free constants: registers with no initial value that keep it. Yosys reads
+  // no anyconst attribute through read_slang, so we use these instead.
   logic [IndexWidth-1:0] watch_index;
   logic [KindWidth-1:0] watch_kind;
 
@@ -56,6 +52,11 @@ module event_fifo_formal
     watch_index <= watch_index;
     watch_kind  <= watch_kind;
   end
+
+  // Reset first, then reads of a non-empty FIFO only
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk_i) started_q <= 1'b1;
 
   always_comb begin
     if (!started_q) assume (!rst_ni);
