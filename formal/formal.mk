@@ -4,7 +4,9 @@
 # properties it holds. Its script reads the design with
 #   read_slang -D SYNTHESIS -D FORMAL -f kz_router.f HARNESS.sv --top HARNESS
 # and lists ../../rtl/kz_router.f under [files]. SYNTHESIS keeps the
-# simulation assertions out, because Yosys takes no implication.
+# simulation assertions out, because Yosys takes no implication. read_slang
+# drops the anyconst attribute, so a free constant is a register with no
+# initial value that keeps its value.
 
 SBY ?= sby
 FORMAL_TIMEOUT ?= 300
