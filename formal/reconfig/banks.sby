@@ -1,4 +1,4 @@
-# prove: one current bank; retire only of a drained bank; epoch kept while live; free bank empty; resident and event views; drain check sound within 2^4 cycles
+# prove: one current bank; live banks have distinct epochs; retire only of a drained bank; epoch kept while live; free bank empty; resident and event views; drain check sound within 2^4 cycles
 [options]
 mode prove
 depth 14

@@ -1,4 +1,4 @@
-# prove: a bound head's bank stays live with its epoch; its escape lookup reads that bank and answers with its bank and epoch; live banks have distinct epochs
+# prove: a bound head's bank stays live with its epoch; its escape lookup reads that bank and answers with its bank and epoch; with the controller rules
 [options]
 mode prove
 depth 14

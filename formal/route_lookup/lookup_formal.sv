@@ -209,9 +209,6 @@ module lookup_formal
     end
   end
 
-  a_live_epochs_differ :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(bank[0].state != BankFree && bank[1].state != BankFree && bank[0].epoch == bank[1].epoch));
   a_bound_bank_live :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !held_q || (bank[held_bank_q].state != BankFree && bank[held_bank_q].epoch == held_epoch_q));

@@ -48,6 +48,10 @@ module kz_reconfig_checker
   a_one_current :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(bank_o[0].state == BankCurrent && bank_o[1].state == BankCurrent));
+  a_live_epochs_differ :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(bank_o[0].state != BankFree && bank_o[1].state != BankFree
+      && bank_o[0].epoch == bank_o[1].epoch));
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     logic [CountWidth-1:0] inc_total;
