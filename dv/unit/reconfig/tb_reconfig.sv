@@ -384,9 +384,10 @@ module tb_reconfig;
         errors++;
       end
     end
-    // The narrow controller differs only in the event counter, which wraps at 2^4
+    // The narrow controller differs only in the event counter, which wraps at 2^4.
+    // Outside it, it must act as the full-width one, which is checked above.
     for (int b = 0; b < NumBanks; b++) begin
-      if (narrow_drain[b].resident !== drain[b].resident ||
+      if (narrow_drain[b].resident !== ResidentWidth'(view_resident[b]) ||
           narrow_drain[b].events !== BankEventWidth'(view_events[b] % (1 << NarrowBits))) begin
         $error("bank %0d narrow drain view: resident %0d events %0d, want %0d %0d", b,
                narrow_drain[b].resident, narrow_drain[b].events, view_resident[b],
@@ -394,7 +395,11 @@ module tb_reconfig;
         errors++;
       end
     end
-    if (narrow_rsp !== cfg_rsp || narrow_bank !== bank || narrow_region !== region ||
+    if (narrow_bank !== {bank_model[1], bank_model[0]}) begin
+      $error("narrow controller banks %p", narrow_bank);
+      errors++;
+    end
+    if (narrow_rsp !== cfg_rsp || narrow_region !== region ||
         narrow_epoch !== current_epoch || narrow_change !== change ||
         narrow_ram_en !== ram_en || narrow_ram_we !== ram_we || narrow_ram_addr !== ram_addr ||
         narrow_ram_wdata !== ram_wdata || narrow_bitmap_we !== bitmap_we ||
