@@ -85,7 +85,7 @@ module mailbox_formal
     if (rst_ni) assume (!tx_ready_i || tx_flit.valid);
   end
 
-  // Induction helpers: pointers agree with the fill, and the watched flit sits in
+  // Induction invariants: pointers agree with the fill, and the watched flit sits in
   // the slot its index gives until it is read
   localparam int unsigned PtrWidth = $clog2(Depth);
 

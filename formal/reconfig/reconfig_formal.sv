@@ -99,11 +99,11 @@ module reconfig_formal
     if (!started_q) assume (!rst_ni);
   end
 
-  // Induction helpers: the counting stages agree with the reference count, and
+  // Induction invariants: the counting stages agree with the reference count, and
   // the event counter has moved at most once per cycle since the first read
   localparam logic [Cfg.BankEventBits:0] Wrap = 1'b1 << Cfg.BankEventBits;
 
-  for (genvar b = 0; b < NumBanks; b++) begin : g_helper
+  for (genvar b = 0; b < NumBanks; b++) begin : g_invariant
     logic [Cfg.BankEventBits-1:0] moves;
 
     assign moves = Cfg.BankEventBits'(drain[b].events - u_checker.g_bank[b].first_events_q);

@@ -223,10 +223,10 @@ module lookup_formal
       && rsp[watch_port].route.bank == granted_bank_q
       && rsp[watch_port].route.epoch == granted_epoch_q));
 
-  // Induction helpers, as in the controller proof
+  // Induction invariants, as in the controller proof
   localparam logic [Cfg.BankEventBits:0] Wrap = 1'b1 << Cfg.BankEventBits;
 
-  for (genvar b = 0; b < NumBanks; b++) begin : g_helper
+  for (genvar b = 0; b < NumBanks; b++) begin : g_invariant
     logic [Cfg.BankEventBits-1:0] moves;
 
     assign moves = Cfg.BankEventBits'(drain[b].events - u_checker.g_bank[b].first_events_q);
