@@ -17,11 +17,13 @@ UNITS = {
     "rtl/xbar": "unit_output_port",
     "rtl/local": "unit_local_if",
     "rtl/regs": "unit_regs",
+    "rtl/link": "unit_link_monitor",
 }
 
 # Files whose own unit test is not their folder's
 FILE_TESTS = {
     "rtl/reconfig/kz_mailbox.sv": "unit_mailbox",
+    "rtl/input/kz_route_minimal.sv": "unit_route_minimal",
 }
 
 # Fixed operator list, tried in this order on a drawn line
@@ -51,7 +53,7 @@ SKIP = re.compile(r"^\s*(//|input|output|parameter|localparam|import|module|endm
                   r"typedef|logic|function|endfunction|`|a_\w+\s*:|assert|assume|cover)")
 
 
-def candidates(root):
+def candidates(root, files=None):
     rows = []
     for folder, test in UNITS.items():
         path = os.path.join(root, folder)
@@ -59,6 +61,8 @@ def candidates(root):
             if not name.endswith(".sv"):
                 continue
             rel = os.path.join(folder, name)
+            if files is not None and rel not in files:
+                continue
             owner = FILE_TESTS.get(rel, test)
             in_checks = False
             with open(os.path.join(root, rel)) as handle:
@@ -101,70 +105,65 @@ def shuffled(count, seed, scratch):
     return [int(value) for value in out.stdout.split()]
 
 
-def follow(root, table):
-    """Move each row to the line that now holds its old text; a row whose text is gone leaves
-    the table for removed.tsv."""
-    with open(table) as handle:
-        rows = list(csv.DictReader(handle, delimiter="\t"))
-    fields = ["id", "file", "line", "kind", "old", "new", "test"]
+FIELDS = ["id", "file", "line", "kind", "old", "new", "test"]
+
+
+def read_rows(path):
+    if not os.path.exists(path):
+        return []
+    with open(path) as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def follow(root, table, drop_gone):
+    """Move each row whose line no longer reads as its old text to the one line that does.
+
+    A row whose old text is missing or found more than once stays where it is and is
+    printed as gone. With drop_gone it moves to removed.tsv instead."""
+    rows = read_rows(table)
     kept, gone = [], []
     for row in rows:
-        with open(os.path.join(root, row["file"])) as source:
-            lines = [text.strip() for text in source.read().splitlines()]
-        if lines[int(row["line"]) - 1:int(row["line"])] == [row["old"]]:
+        path = os.path.join(root, row["file"])
+        lines = []
+        if os.path.exists(path):
+            with open(path) as source:
+                lines = [text.strip() for text in source.read().splitlines()]
+        number = int(row["line"])
+        if lines[number - 1:number] == [row["old"]]:
             kept.append(row)
-        elif row["old"] in lines:
-            # The same text at several places: the one nearest the old line
-            places = [number for number, text in enumerate(lines, 1) if text == row["old"]]
-            row["line"] = str(min(places, key=lambda number: abs(number - int(row["line"]))))
+            continue
+        places = [index for index, text in enumerate(lines, 1) if text == row["old"]]
+        if len(places) == 1:
+            print("%s moved: %s:%d -> %d" % (row["id"], row["file"], number, places[0]))
+            row["line"] = str(places[0])
             kept.append(row)
         else:
+            found = "not found" if not places else "found at lines " + ", ".join(map(str, places))
+            print("%s gone: %s:%d, old text %s" % (row["id"], row["file"], number, found))
             gone.append(row)
+            if not drop_gone:
+                kept.append(row)
     with open(table, "w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=fields, delimiter="\t", lineterminator="\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(kept)
-    removed = os.path.join(os.path.dirname(table), "removed.tsv")
-    with open(removed, "a", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=fields + ["reason"], delimiter="\t",
-                                lineterminator="\n")
-        for row in gone:
-            writer.writerow(dict(row, reason="line gone: the logic was rewritten"))
-    print("followed %d rows, %d left the table" % (len(kept), len(gone)))
-    return [(row["id"], row["kind"]) for row in gone]
+    if drop_gone and gone:
+        removed = os.path.join(os.path.dirname(table), "removed.tsv")
+        with open(removed, "a", newline="") as handle:
+            writer = csv.DictWriter(handle, fieldnames=FIELDS + ["reason"], delimiter="\t",
+                                    lineterminator="\n")
+            for row in gone:
+                writer.writerow(dict(row, reason="line gone: the logic was rewritten"))
+    print("followed %d rows: %d gone%s" % (len(rows), len(gone),
+                                           ", moved to removed.tsv" if drop_gone and gone else ""))
+    return 0
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--root", default=os.environ.get("KZ_ROOT", "."))
-    parser.add_argument("--table", default="dv/mutants/table.tsv")
-    parser.add_argument("--count", type=int, default=30)
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--kind", choices=["control", "data"],
-                        help="draw only this kind, to replace rows that left the table")
-    parser.add_argument("--follow", action="store_true",
-                        help="only move rows to their text's new line, dropping rows whose line is gone")
-    args = parser.parse_args()
-
-    table = os.path.join(args.root, args.table)
-    if args.follow:
-        follow(args.root, table)
-        return 0
-    existing = []
-    if os.path.exists(table):
-        with open(table) as handle:
-            existing = list(csv.DictReader(handle, delimiter="\t"))
-    taken = {(row["file"], int(row["line"])) for row in existing}
-
-    rows = [row for row in candidates(args.root) if (row[0], row[1]) not in taken]
-    scratch = os.path.join(os.environ.get("BUILD_DIR", "build"), "mutants")
-    os.makedirs(scratch, exist_ok=True)
-    order = shuffled(len(rows), args.seed + len(existing), scratch)
-
-    # Half control, half data, spread over the units
-    wanted = {"control": args.count - args.count // 2, "data": args.count // 2}
-    if args.kind:
-        wanted = {args.kind: args.count}
+def pick_spread(rows, order, count, kind_only):
+    """Half control, half data, spread over the unit folders."""
+    wanted = {"control": count - count // 2, "data": count // 2}
+    if kind_only:
+        wanted = {kind_only: count}
     picked = []
     for kind, per_kind in wanted.items():
         per_unit = -(-per_kind // len(UNITS)) + 1
@@ -178,17 +177,110 @@ def main():
                 break
             used[unit] = used.get(unit, 0) + 1
             picked.append(rows[index])
+    return picked
 
-    fields = ["id", "file", "line", "kind", "old", "new", "test"]
-    removed = os.path.join(os.path.dirname(table), "removed.tsv")
+
+def pick_files(rows, order, files, per_file):
+    """About per_file rows from each named file, half of all of them control."""
+    total = per_file * len(files)
+    wanted = {"control": total - total // 2, "data": total // 2}
+    queues = {(rel, kind): [rows[index] for index in order
+                            if rows[index][0] == rel and rows[index][2] == kind]
+              for rel in files for kind in wanted}
+    quota = {rel: {"control": per_file - per_file // 2, "data": per_file // 2} for rel in files}
+
+    # A file short of one kind gives those rows to the other kind
+    for rel in files:
+        for kind, other in (("control", "data"), ("data", "control")):
+            short = min(quota[rel][kind] - len(queues[rel, kind]),
+                        len(queues[rel, other]) - quota[rel][other])
+            if short > 0:
+                quota[rel][kind] -= short
+                quota[rel][other] += short
+        for kind in wanted:
+            quota[rel][kind] = min(quota[rel][kind], len(queues[rel, kind]))
+
+    # Rows a file cannot give go to other files, taken in the order of their first drawn
+    # line, and then the half-control rule moves rows between kinds where lines are spare
+    file_order = []
+    for index in order:
+        if rows[index][0] not in file_order:
+            file_order.append(rows[index][0])
+
+    def behind(kind):
+        return wanted[kind] - sum(quota[name][kind] for name in files)
+
+    for rel in file_order:
+        for kind in sorted(wanted, key=behind, reverse=True):
+            if sum(behind(name) for name in wanted) <= 0:
+                break
+            if sum(quota[rel].values()) <= per_file and len(queues[rel, kind]) > quota[rel][kind]:
+                quota[rel][kind] += 1
+    for kind, other in (("control", "data"), ("data", "control")):
+        for rel in file_order:
+            if behind(kind) <= 0:
+                break
+            if len(queues[rel, kind]) > quota[rel][kind] and quota[rel][other] > 0:
+                quota[rel][kind] += 1
+                quota[rel][other] -= 1
+
+    picked = []
+    for rel in files:
+        for kind in wanted:
+            picked += queues[rel, kind][:quota[rel][kind]]
+        if sum(quota[rel].values()) < per_file:
+            print("%s: %d rows, the rest drawn from the other files" %
+                  (rel, sum(quota[rel].values())))
+    return picked
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--root", default=os.environ.get("KZ_ROOT", "."))
+    parser.add_argument("--table", default="dv/mutants/table.tsv")
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--kind", choices=["control", "data"],
+                        help="draw only this kind, to replace rows that left the table")
+    parser.add_argument("--files", nargs="+", metavar="FILE",
+                        help="draw only from these RTL files, --per-file rows from each")
+    parser.add_argument("--per-file", type=int, default=2)
+    parser.add_argument("--follow", action="store_true",
+                        help="only move rows to the one line that now holds their old text")
+    parser.add_argument("--drop-gone", action="store_true",
+                        help="with --follow, move rows whose text is gone to removed.tsv")
+    args = parser.parse_args()
+
+    table = os.path.join(args.root, args.table)
+    if args.follow:
+        return follow(args.root, table, args.drop_gone)
+    existing = read_rows(table)
+    taken = {(row["file"], int(row["line"])) for row in existing}
+
+    if args.files:
+        unknown = [rel for rel in args.files
+                   if os.path.dirname(rel) not in UNITS or not os.path.exists(os.path.join(args.root, rel))]
+        if unknown:
+            print("not an RTL file of a unit: " + " ".join(unknown))
+            return 1
+    rows = [row for row in candidates(args.root, args.files) if (row[0], row[1]) not in taken]
+    scratch = os.path.join(os.environ.get("BUILD_DIR", "build"), "mutants")
+    os.makedirs(scratch, exist_ok=True)
+    order = shuffled(len(rows), args.seed + len(existing), scratch)
+
+    if args.files:
+        count = args.per_file * len(args.files)
+        picked = pick_files(rows, order, args.files, args.per_file)
+    else:
+        count = args.count
+        picked = pick_spread(rows, order, count, args.kind)
+
     used_ids = [row["id"] for row in existing]
-    if os.path.exists(removed):
-        with open(removed) as handle:
-            used_ids += [row["id"] for row in csv.DictReader(handle, delimiter="\t")]
+    used_ids += [row["id"] for row in read_rows(os.path.join(os.path.dirname(table), "removed.tsv"))]
     next_id = max([int(name[1:]) for name in used_ids] + [0]) + 1
     write_header = not existing
     with open(table, "a", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=fields, delimiter="\t", lineterminator="\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         if write_header:
             writer.writeheader()
         for rel, number, kind, test in picked:
@@ -198,7 +290,7 @@ def main():
                              "old": old.strip(), "new": mutate(old).strip(), "test": test})
             next_id += 1
     print("drew %d mutants into %s" % (len(picked), table))
-    return 0 if len(picked) == args.count else 1
+    return 0 if len(picked) == count else 1
 
 
 if __name__ == "__main__":
