@@ -106,13 +106,15 @@ def shuffled(count, seed, scratch):
 
 
 FIELDS = ["id", "file", "line", "kind", "old", "new", "test"]
+TITLE = "# Deliberate test bugs: run.sh applies each row to a copy of the tree, never to the design\n"
 
 
 def read_rows(path):
     if not os.path.exists(path):
         return []
     with open(path) as handle:
-        return list(csv.DictReader(handle, delimiter="\t"))
+        return list(csv.DictReader((line for line in handle if not line.startswith("#")),
+                                   delimiter="\t"))
 
 
 def follow(root, table, drop_gone):
@@ -144,6 +146,7 @@ def follow(root, table, drop_gone):
             if not drop_gone:
                 kept.append(row)
     with open(table, "w", newline="") as handle:
+        handle.write(TITLE)
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(kept)
@@ -282,6 +285,7 @@ def main():
     with open(table, "a", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         if write_header:
+            handle.write(TITLE)
             writer.writeheader()
         for rel, number, kind, test in picked:
             with open(os.path.join(args.root, rel)) as source:

@@ -16,7 +16,7 @@ report="$out/mutants.txt"
 : > "$report"
 
 while IFS=$'\t' read -r id file line kind old new test; do
-  [ "$id" = "id" ] && continue
+  case $id in id | "#"*) continue ;; esac
   if ! grep -qx "$test" <(sed 's/[[:space:]]*#.*//;/^$/d' "$enabled"); then
     echo "$id not run: $test is not enabled for mutants yet" >> "$report"
     skipped=$((skipped + 1))
