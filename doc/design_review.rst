@@ -5,10 +5,12 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second reading of the plan against the
 requirements added cases C1 to C5. The table keeps each failing case, its
-severity, the fix (or why there is none) and the test or run that covers it. A
-test name is given only where that test exists and exercises the case. Rows D1
-to D3 were found in network test runs of the link-fault and reconfiguration
-work. That work has not had a separate review of its plan.
+severity, the fix (or why there is none) and the test, proof or run that covers
+it. A test name is given only where that test exists and exercises the case, a
+proof is named by its job in ``make formal``, and a cover that is only
+reasoning is marked as such. Rows D1 to D3 were found in network test runs of
+the link-fault and reconfiguration work. That work has not had a separate
+review of its plan.
 
 .. list-table::
    :header-rows: 1
@@ -44,7 +46,8 @@ work. That work has not had a separate review of its plan.
        resident count and bumps the event counter.
      - Epoch message model (``make model``); network test
        ``link_drop_during_drain``; output port unit test ``unit_output_port``
-       (every held head released on a drop)
+       (every held head released on a drop); ``make formal`` (proof
+       ``output_port/held``, held-head counts are zero after a drop)
    * - R3
      - High
      - A link flaps while the upstream output drains a packet, and headless
@@ -58,7 +61,9 @@ work. That work has not had a separate review of its plan.
      - Input port unit test ``unit_input_port`` (pending counters, headless
        and no-credit discards); allocator unit test ``unit_allocator`` (flap
        during a drain); output port unit test ``unit_output_port`` (drop during
-       credit advertisement); network tests ``link_skew`` and ``fault_flap``
+       credit advertisement); network tests ``link_skew`` and ``fault_flap``;
+       ``make formal`` (proofs ``input_lane/credit`` and
+       ``output_port/credit``)
    * - R4
      - High
      - A recovering head reads bank A, firmware commits before it leaves, and
@@ -70,15 +75,18 @@ work. That work has not had a separate review of its plan.
      - Epoch pipeline model (``make model``); lookup unit test
        ``unit_route_lookup`` (stored bank and epoch); network tests
        ``recovery`` (up*/down* order and epoch stamps) and
-       ``commit_while_recovering_head_waits``
+       ``commit_while_recovering_head_waits``; ``make formal`` (proof
+       ``route_lookup/escape_bank``, a bound head's escape lookup reads its own
+       bank)
    * - R5
      - High
      - Firmware writes only changed entries into a free bank whose contents are
        two epochs old, or unknown after a reset, so the table mixes trees.
      - A diff is taken against that bank's own last contents, and each bank's
        first load after a reset is whole.
-     - Epoch message model (``make model``); firmware self-test (diff against
-       the bank's shadow); network tests ``stale_arm_after_reset`` and
+     - Epoch message model (``make model``); firmware unit test
+       ``unit_firmware`` (diff against the bank's shadow, and a router reset
+       before its arm rejoined with whole loads); network tests ``stale_arm_after_reset`` and
        ``reset_one``
    * - R6
      - High
@@ -116,7 +124,8 @@ work. That work has not had a separate review of its plan.
        packet allocates in the following cycle with speculative switch
        allocation.
      - Network test ``back_to_back``; allocator unit test
-       ``unit_allocator``
+       ``unit_allocator`` (back-to-back packets on one VC move one flit a
+       cycle)
    * - R10
      - High
      - A head holding an output lane gets its switch grant in the same cycle as
@@ -126,7 +135,9 @@ work. That work has not had a separate review of its plan.
        the head has no grant, and any grant clears the counter. A packet never
        holds two output lanes (assertion).
      - Allocator unit test ``unit_allocator`` (both orders of the
-       coincidence); assertion in every simulation
+       coincidence); the VC allocator's assertions ``a_one_vc_per_packet`` and
+       ``a_held_vc_onehot`` in every simulation of the allocator; ``make
+       formal`` (proof ``allocator/owner``)
    * - R11
      - Medium
      - Egress backpressure holds an adaptive head routed to port 0 past the
@@ -141,7 +152,8 @@ work. That work has not had a separate review of its plan.
        71 percent of the link and the control lane one flit per round trip.
      - None: both depths are the specification's. The rates are documented.
      - Network test ``control_messages`` and ``make perf`` (``control_lane``)
-       measure the control lane. The escape lane rate is not measured yet.
+       measure the control lane. The escape lane rate is reasoning only (the
+       credit loop above) and is not measured yet.
    * - R13
      - Medium
      - A head sitting in the output register when its link drops is lost,
@@ -216,6 +228,7 @@ work. That work has not had a separate review of its plan.
        adaptive one, and the lookup's epoch checks fire.
      - The request carries the epoch of the bank the head is bound to.
      - Network test ``fault_flap``; input port unit test ``unit_input_port``
+       (a recovered head routed again asks with its bank's epoch)
    * - D3
      - Low
      - Between enable and the first commit a router has no current bank, and a
