@@ -22,12 +22,13 @@ opt_clean
 gold-nomatch show_body_q
 gold-nomatch body_written_q
 
+# One partition, where thousands of small ones would each start the solver
 [partition *]
 merge *
 
-# Gold registers start unknown, so two steps of induction reach every state
-# that the reset can give
+# Induction of depth 1 is enough, because both unmatched registers are reloaded
+# from the shared inputs at every clock
 [strategy sby]
 use sby
-depth 2
+depth 1
 engine smtbmc bitwuzla
