@@ -14,6 +14,7 @@ module kz_vc_alloc
   input  logic                                              clk_i,
   input  logic                                              rst_ni,
   input  kz_vc_front_t     [NumPorts-1:0][NumLanes-1:0]     front_i,
+  input  logic             [NumPorts-1:0][NumLanes-1:0]     parked_i,
   input  kz_credit_state_t [NumPorts-1:0]                   credit_i,
   input  logic             [NumPorts-1:0][NumLanes-1:0]     credit_ready_i,
   input  logic             [NumPorts-1:0][NumLanes-1:0]     grant_i,
@@ -234,10 +235,10 @@ module kz_vc_alloc
 
   // Dead outputs, from registered state only. A head that has not been
   // switched cannot hold a credit on a dead output, so a reroute never meets a
-  // grant. A head without a VC is rerouted for dead ports only on the escape
-  // and control lanes, whose lookup ejects it when nothing legal is live. An
-  // adaptive route waits for a link or for the deadlock detector, because every
-  // link is down for a while after enable.
+  // grant. A head without a VC is rerouted once none of its ports is live. A
+  // parked route, made while no minimal port was live, and an empty detour set
+  // are left to wait for a link or for the deadlock detector instead, because
+  // route compute would give them the same set again.
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
       for (int unsigned lane = 0; lane < NumLanes; lane++) begin
@@ -245,8 +246,8 @@ module kz_vc_alloc
         head_shown[port][lane] = front_i[port][lane].valid && front_i[port][lane].head &&
             front_i[port][lane].routed;
         held_dead[port][lane] = (vc_port(held_vc_q[port][lane]) & ~out_live_i) != '0;
-        no_live_port = !front_i[port][lane].route.to_local &&
-            front_i[port][lane].route.lane != LaneAdaptive &&
+        no_live_port = !front_i[port][lane].route.to_local && !parked_i[port][lane] &&
+            front_i[port][lane].route.ports != '0 &&
             (front_i[port][lane].route.ports & out_live_i) == '0;
         drain_set[port][lane] = held_q[port][lane] && started_q[port][lane] &&
             held_dead[port][lane];

@@ -35,6 +35,7 @@ module kz_input_port
   input  logic                              lookup_gnt_i,
   input  kz_lookup_rsp_t                    lookup_rsp_i,
   output kz_vc_front_t       [NumLanes-1:0] front_o,
+  output logic               [NumLanes-1:0] parked_o,
   input  logic               [NumLanes-1:0] grant_i,
   input  logic               [NumLanes-1:0] recover_i,
   input  logic               [NumLanes-1:0] reroute_i,
@@ -228,6 +229,7 @@ module kz_input_port
   logic       candidate_bound;
   logic       candidate_bank;
   kz_route_t  compute_route;
+  logic       compute_parked;
 
   kz_route_minimal u_minimal (
     .self_i   (node_cfg_i.self),
@@ -240,7 +242,9 @@ module kz_input_port
 
   // The region flag may change under a waiting head, so it is read live, and so
   // are the live links. A minimal head with every minimal link down keeps the
-  // whole minimal set and waits for a link or for the deadlock detector.
+  // whole minimal set and waits for a link or for the deadlock detector. Its
+  // route is marked parked, so that the allocator does not hand it back for
+  // dead outputs it was never meant to leave by yet.
   assign in_region = Cfg.DetourTable && region_i;
   assign direct = candidate_q.at_self || candidate_q.mailbox || candidate_q.neighbour;
   assign needs_lookup = !direct && ((candidate_q.kind != LookupDetour) || in_region);
@@ -271,6 +275,8 @@ module kz_input_port
       compute_route.lane  = LaneAdaptive;
     end
   end
+
+  assign compute_parked = !direct && (live_minimal == '0);
 
   // Lookup request, recovery first
   logic candidate_request;
@@ -633,6 +639,7 @@ module kz_input_port
       .compute_valid_i    (compute_valid[l]),
       .compute_packet_i   (candidate_q.packet[LaneWidth-1:0]),
       .compute_route_i    (compute_route),
+      .compute_parked_i   (compute_parked),
       .response_valid_i   (response_valid[l]),
       .response_packet_i  (flight_q.packet[LaneWidth-1:0]),
       .response_route_i   (response_route),
@@ -640,6 +647,7 @@ module kz_input_port
       .reroute_i          (reroute_i[l]),
       .timeout_i          (lane_timeout[l]),
       .front_o            (front_o[l]),
+      .front_parked_o     (parked_o[l]),
       .grant_i            (grant_i[l]),
       .pop_o              (pop[l]),
       .pop_head_o         (pop_head[l]),

@@ -95,6 +95,7 @@ module kz_router
 
   // Allocation and switching
   kz_vc_front_t [NumPorts-1:0][NumLanes-1:0] front;
+  logic [NumPorts-1:0][NumLanes-1:0] parked;
   logic [NumPorts-1:0][NumLanes-1:0] grant;
   logic [NumPorts-1:0][NumLanes-1:0] recover;
   logic [NumPorts-1:0][NumLanes-1:0] reroute;
@@ -255,6 +256,7 @@ module kz_router
       .lookup_gnt_i(lookup_gnt[p]),
       .lookup_rsp_i(lookup_rsp[p]),
       .front_o     (front[p]),
+      .parked_o    (parked[p]),
       .grant_i     (grant[p]),
       .recover_i   (recover[p]),
       .reroute_i   (reroute[p]),
@@ -274,6 +276,7 @@ module kz_router
     .threshold_i   (node_cfg.threshold),
     .epoch_change_i(epoch_change),
     .front_i       (front),
+    .parked_i      (parked),
     .grant_o       (grant),
     .recover_o     (recover),
     .reroute_o     (reroute),

@@ -15,6 +15,7 @@ module tb_allocator;
     int        id;
     int        length;
     kz_route_t route;
+    bit        parked;
     int        ready_cycle;
   } packet_t;
 
@@ -29,6 +30,7 @@ module tb_allocator;
   logic rst_n;
   threshold_t threshold;
   kz_vc_front_t [NumPorts-1:0][NumLanes-1:0] front;
+  logic [NumPorts-1:0][NumLanes-1:0] parked;
   logic [NumPorts-1:0][NumLanes-1:0] grant;
   logic [NumPorts-1:0][NumLanes-1:0] recover;
   logic epoch_change;
@@ -47,6 +49,7 @@ module tb_allocator;
     .threshold_i   (threshold),
     .epoch_change_i(epoch_change),
     .front_i       (front),
+    .parked_i      (parked),
     .grant_o       (grant),
     .recover_o     (recover),
     .reroute_o     (reroute),
@@ -248,12 +251,19 @@ module tb_allocator;
     return route;
   endfunction
 
+  // Route compute parks a minimal route made while none of its ports is live
+  function automatic bit parked_of(kz_route_t route);
+    return route.lane == LaneAdaptive && !route.to_local && route.ports != '0 &&
+        (route.ports & live_mask()) == '0;
+  endfunction
+
   function automatic void push_packet(int port, int lane, int length, kz_route_t route,
                                       int ready_cycle);
     packet_t packet;
     packet.id = next_id++;
     packet.length = length;
     packet.route = route;
+    packet.parked = parked_of(route);
     packet.ready_cycle = ready_cycle;
     queue[port][lane].push_back(packet);
   endfunction
@@ -336,10 +346,19 @@ module tb_allocator;
     return value;
   endfunction
 
+  // The parked flag is noise too while the front is not a routed packet
+  function automatic logic parked_front(int port, int lane);
+    if (queue[port][lane].size() == 0 || !front[port][lane].routed) begin
+      return rng.chance(50);
+    end
+    return queue[port][lane][0].parked;
+  endfunction
+
   function automatic void drive_inputs();
     for (int port = 0; port < NumPorts; port++) begin
       for (int lane = 0; lane < NumLanes; lane++) begin
         front[port][lane] = front_of(port, lane);
+        parked[port][lane] = parked_front(port, lane);
         credit[port].count[lane] = CreditWidth'(count[port][lane]);
       end
       out_live[port] = live[port];
@@ -540,11 +559,11 @@ module tb_allocator;
     return mask;
   endfunction
 
-  // A head on the escape or control route lane that has not started and whose
-  // every candidate is down must go back to route compute. One that holds a VC
+  // A head that has not started and whose every candidate is down must go back
+  // to route compute, unless its route is parked or empty. One that holds a VC
   // on a down output must too, and the model sees a VC only once its head is
   // switched, so there it checks that some candidate is down. An adaptive route
-  // that never had a live candidate holds no VC and waits for the detector.
+  // that never had a live candidate holds no VC.
   function automatic void check_reroute();
     for (int port = 0; port < NumPorts; port++) begin
       for (int lane = 0; lane < NumLanes; lane++) begin
@@ -556,7 +575,7 @@ module tb_allocator;
         value = front[port][lane];
         shown = value.valid && value.head && value.routed && !started[port][lane];
         all_down = shown && !value.route.to_local && (value.route.ports & live_mask()) == '0;
-        must = all_down && value.route.lane != LaneAdaptive;
+        must = all_down && value.route.ports != '0 && !parked[port][lane];
         may = must || (shown && (candidates(value.route) & ~live_mask()) != '0 &&
             (value.route.lane != LaneAdaptive || live_seen[port][lane]));
         if (must && !reroute[port][lane]) begin
@@ -738,14 +757,17 @@ module tb_allocator;
         end
         if (recover[port][lane]) begin
           queue[port][lane][0].route = escape_route(LaneEscape);
+          queue[port][lane][0].parked = 1'b0;
           queue[port][lane][0].ready_cycle = cycle + 1 + rng.range(1, 3);
         end
         if (reroute[port][lane]) begin
           queue[port][lane][0].route = route_again(lane, queue[port][lane][0].route);
+          queue[port][lane][0].parked = parked_of(queue[port][lane][0].route);
           queue[port][lane][0].ready_cycle = cycle + 1 + rng.range(1, 3);
         end
         if (timeout[port][lane]) begin
           queue[port][lane][0].route = timeout_route(queue[port][lane][0].route);
+          queue[port][lane][0].parked = 1'b0;
           queue[port][lane][0].ready_cycle = cycle + 1 + rng.range(1, 3);
         end
         body_gap[port][lane] = rng.chance(gap_percent);
@@ -1306,6 +1328,7 @@ module tb_allocator;
       if (seen_reroute[1][LaneAdaptive] && reroute_cycle == None) begin
         reroute_cycle = cycle - 1;
         queue[1][LaneAdaptive][0].route = adaptive_to(port_mask_t'(1 << 4));
+        queue[1][LaneAdaptive][0].parked = 1'b0;
       end
     end
     if (reroute_cycle != drop_cycle) begin
@@ -1450,10 +1473,11 @@ module tb_allocator;
     end
   endtask
 
-  // Every link is down for a while after enable. An adaptive head whose
-  // outputs are all down waits and leaves as soon as one comes up. Left down,
-  // it is recovered at the threshold, and so is one with no output at all. An
-  // escape head with every output down goes back to route compute at once.
+  // Every link is down for a while after enable. An adaptive head routed while
+  // its outputs are all down is parked, waits and leaves as soon as one comes
+  // up. Left down, it is recovered at the threshold, and so is one with no
+  // output at all. An escape head with every output down goes back to route
+  // compute at once.
   task automatic test_dead_adaptive_waits();
     int recover_cycle[NumPorts];
     int reroute_cycle;
@@ -1517,6 +1541,7 @@ module tb_allocator;
           reroute_cycle = i;
         end
         queue[5][LaneEscape][0].route = eject;
+        queue[5][LaneEscape][0].parked = 1'b0;
       end
     end
     for (int port = 2; port <= 3; port++) begin
@@ -1538,6 +1563,130 @@ module tb_allocator;
     end
     if (!model_empty()) begin
       fail("packets left after the dead-output test");
+    end
+  endtask
+
+  // A head waiting for the credits of output 3 goes back to route compute in
+  // the cycle output 3 drops, because none of its ports is live any more, and
+  // leaves on output 4 long before its threshold. A head that still has output
+  // 4 in its set keeps waiting for it. A parked head is not handed back when
+  // its output comes up and drops again before it could leave.
+  task automatic test_dead_adaptive_handback();
+    localparam int Threshold = 20;
+    int drop_cycle;
+    int reroute_cycle;
+    int leave_cycle;
+    bit left;
+    rng = new(160);
+    reset_dut();
+    quiet_settings();
+    return_min = 1;
+    return_max = 4;
+    threshold_setting = threshold_t'(Threshold);
+
+    // Output 3 up again, its credits not back yet
+    link_down(3);
+    run_cycle();
+    live[3] = 1'b1;
+    push_packet(1, LaneAdaptive, 3, adaptive_to(port_mask_t'(1 << 3)), 0);
+    repeat (5) begin
+      run_cycle();
+      if (seen_grant[1] != '0 || seen_reroute[1] != '0 || seen_recover[1] != '0) begin
+        fail("head without a credit did not wait");
+      end
+    end
+    link_down(3);
+    drop_cycle = cycle;
+    reroute_cycle = None;
+    leave_cycle = None;
+    for (int i = 0; i < Threshold && leave_cycle == None; i++) begin
+      run_cycle();
+      if (seen_recover[1][LaneAdaptive]) begin
+        fail("head on a dead output recovered instead of handed back");
+      end
+      if (seen_reroute[1][LaneAdaptive] && reroute_cycle == None) begin
+        reroute_cycle = cycle - 1;
+        queue[1][LaneAdaptive][0].route = adaptive_to(port_mask_t'(1 << 4));
+        queue[1][LaneAdaptive][0].parked = 1'b0;
+      end
+      if (seen_grant[1][LaneAdaptive] && seen_take[4][LaneAdaptive]) begin
+        leave_cycle = cycle - 1;
+      end
+    end
+    $display("adaptive head on a dead output: handed back %0d and left %0d cycles after the drop",
+             reroute_cycle - drop_cycle, leave_cycle - drop_cycle);
+    if (reroute_cycle != drop_cycle) begin
+      fail($sformatf("head on a dead output handed back %0d cycles after the drop",
+                     reroute_cycle - drop_cycle));
+    end
+    if (leave_cycle == None || leave_cycle - drop_cycle > 6) begin
+      fail("head handed back did not leave on the live output");
+    end
+    for (int i = 0; i < 20 && !model_empty(); i++) begin
+      run_cycle();
+    end
+
+    // Output 4 still in the set
+    for (int out = 3; out <= 4; out++) begin
+      link_down(out);
+    end
+    run_cycle();
+    live[3] = 1'b1;
+    live[4] = 1'b1;
+    push_packet(2, LaneAdaptive, 2, adaptive_to(port_mask_t'(3 << 3)), 0);
+    repeat (4) run_cycle();
+    link_down(3);
+    repeat (8) begin
+      run_cycle();
+      if (seen_reroute[2] != '0 || seen_grant[2] != '0) begin
+        fail("head with a live output left in its set did not keep waiting");
+      end
+    end
+    returns[4][LaneAdaptive].push_back(cycle);
+    left = 1'b0;
+    for (int i = 0; i < 6; i++) begin
+      run_cycle();
+      left |= seen_grant[2][LaneAdaptive] && seen_take[4][LaneAdaptive];
+      if (seen_reroute[2] != '0) begin
+        fail("head with a live output left in its set handed back");
+      end
+    end
+    if (!left) begin
+      fail("head did not leave on the output left in its set");
+    end
+    for (int i = 0; i < 20 && !model_empty(); i++) begin
+      run_cycle();
+    end
+
+    // Parked on output 3, which comes up without a credit and drops again
+    push_packet(3, LaneAdaptive, 1, adaptive_to(port_mask_t'(1 << 3)), 0);
+    if (!queue[3][LaneAdaptive][0].parked) begin
+      fail("test setup: head not parked");
+    end
+    repeat (3) run_cycle();
+    live[3] = 1'b1;
+    repeat (3) run_cycle();
+    link_down(3);
+    left = 1'b0;
+    for (int i = 0; i < Threshold && !left; i++) begin
+      run_cycle();
+      if (seen_reroute[3] != '0) begin
+        fail("parked head handed back");
+      end
+      left = seen_recover[3][LaneAdaptive];
+    end
+    if (!left) begin
+      fail("parked head not recovered at the threshold");
+    end
+
+    for (int out = 1; out < NumPorts; out++) begin
+      link_back(out);
+    end
+    for (int i = 0; i < 200 && !model_empty(); i++) begin
+      run_cycle();
+    end
+    if (!model_empty()) begin
+      fail("packets left after the handback test");
     end
   endtask
 
@@ -1620,6 +1769,7 @@ module tb_allocator;
     test_flap_during_drain();
     test_timeout_in_change();
     test_dead_adaptive_waits();
+    test_dead_adaptive_handback();
 
     if (errors == 0) begin
       $display("TEST PASSED");

@@ -84,6 +84,7 @@ module tb_input_port_env
     bit          bound;
     bit          bank;
     bit          rerouted;
+    bit          parked;
     bit          truncated;
     route_kind_e kind;
     bit          lookup;
@@ -124,6 +125,7 @@ module tb_input_port_env
   logic                           lookup_gnt;
   kz_lookup_rsp_t                 lookup_rsp;
   kz_vc_front_t    [NumLanes-1:0] front;
+  logic            [NumLanes-1:0] parked;
   logic            [NumLanes-1:0] grant;
   logic            [NumLanes-1:0] recover;
   logic            [NumLanes-1:0] reroute;
@@ -152,6 +154,7 @@ module tb_input_port_env
     .lookup_gnt_i(lookup_gnt),
     .lookup_rsp_i(lookup_rsp),
     .front_o     (front),
+    .parked_o    (parked),
     .grant_i     (grant),
     .recover_i   (recover),
     .reroute_i   (reroute),
@@ -211,6 +214,8 @@ module tb_input_port_env
   int unsigned synth_flits;
   int unsigned marked_flits;
   int unsigned reroute_count;
+  bit          dead_aware;
+  longint      handback_cycle;
   int unsigned timeout_count;
   int unsigned bound_heads;
   int unsigned dec_seen;
@@ -371,6 +376,7 @@ module tb_input_port_env
     p = head;
     p.route = '0;
     p.lookup = 1'b1;
+    p.parked = 1'b0;
     if (p.dest == node_cfg.self) begin
       p.kind = RouteSelf;
       p.lookup = 1'b0;
@@ -406,6 +412,8 @@ module tb_input_port_env
           32'(node_cfg.radix_x), 32'(node_cfg.radix_y), 32'(node_cfg.radix_z));
       if ((minimal & link_live) != '0) begin
         minimal = minimal & link_live;
+      end else begin
+        p.parked = 1'b1;
       end
       p.kind = RouteMinimal;
       p.lookup = 1'b0;
@@ -565,6 +573,10 @@ module tb_input_port_env
              ));
       end
       if (!f.head || seen[l].routed) begin
+        if (seen[l].routed && parked[l] !== (!p.lookup && p.parked)) begin
+          fail($sformatf("lane %0d packet %0d parked %b, expected %b", l, id, parked[l],
+                         !p.lookup && p.parked));
+        end
         if (!seen[l].routed) begin
           fail($sformatf("lane %0d body flit shown unrouted", l));
         end else if (p.lookup) begin
@@ -892,9 +904,17 @@ module tb_input_port_env
            seen.route.ports == '0;
   endfunction
 
+  // A routed head none of whose outputs is live
+  function automatic bit dead_route(input kz_vc_front_t seen);
+    return seen.valid === 1'b1 && seen.head && seen.routed && !seen.route.to_local &&
+           (seen.route.ports[NumPorts-1:1] & link_live) == '0;
+  endfunction
+
   // Allocator partner. A head already recovered onto the escape lane is not
   // recovered again. A head with no output is recovered after BlockedCycles,
-  // as the deadlock detector would.
+  // as the deadlock detector would. With dead_aware set it also follows the
+  // rules for dead outputs: a head with no live output is never granted, and
+  // it is handed back unless its route is parked or empty.
   task automatic allocate(input kz_vc_front_t seen[NumLanes], output logic [NumLanes-1:0] grants,
                           output logic [NumLanes-1:0] recovers,
                           output logic [NumLanes-1:0] reroutes,
@@ -909,7 +929,8 @@ module tb_input_port_env
     timeouts = '0;
     for (int unsigned l = 0; l < NumLanes; l++) begin
       if (grants_on[l] && seen[l].valid === 1'b1 && (!seen[l].head || seen[l].routed) &&
-          !no_output(seen[l]) && waiting[l].size() != 0) begin
+          !no_output(seen[l]) && !(dead_aware && dead_route(seen[l])) &&
+          waiting[l].size() != 0) begin
         eligible.push_back(l);
       end
     end
@@ -940,7 +961,13 @@ module tb_input_port_env
       if (!grants[l] && !recovers[l] && seen[l].valid === 1'b1 && seen[l].head &&
           seen[l].routed && waiting[l].size() != 0) begin
         id = waiting[l][0].packet;
-        if ((force_reroute[l] || chance(reroute_percent)) && reroute_head(id)) begin
+        if (dead_aware && dead_route(seen[l]) && !no_output(seen[l]) && !parked[l]) begin
+          if (!reroute_head(id)) begin
+            fail($sformatf("lane %0d packet %0d cannot be handed back", l, id));
+          end
+          reroutes[l] = 1'b1;
+          handback_cycle = cycle;
+        end else if ((force_reroute[l] || chance(reroute_percent)) && reroute_head(id)) begin
           reroutes[l] = 1'b1;
           force_reroute[l] = 1'b0;
         end else if (l != LaneAdaptive && (force_timeout[l] || chance(timeout_percent))) begin
@@ -2237,6 +2264,92 @@ module tb_input_port_env
     end
   endtask
 
+  // A routed adaptive head waiting for a port that drops goes back to route
+  // compute at once and leaves by the minimal port still live, long before the
+  // threshold. A head whose set keeps a live port keeps its route, and a parked
+  // head, routed while no minimal port was live, is not handed back when one of
+  // them comes up and drops again.
+  task automatic test_dead_handback();
+    node_t       corner;
+    int unsigned id;
+    longint      drop;
+    corner = '{z: 4'd1, y: 4'd3, x: 4'd0};
+    configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
+    set_policy(100, 100, 100);
+    dead_aware = 1'b1;
+
+    // Routed to X+ alone while Y+ is down, then Y+ up and X+ down
+    set_links(6'b111_011);
+    grants_all(1'b0);
+    id = next_packet;
+    queue_packet(LaneAdaptive, 1, corner, 0, 0, 0, 0);
+    send_all(20);
+    steps(4);
+    set_links('1);
+    steps(2);
+    if (packets[id].rerouted || packets[id].route.ports != 7'b000_0010) begin
+      fail($sformatf("head routed to %b, expected X+ alone", packets[id].route.ports));
+    end
+    handback_cycle = -1;
+    drop = cycle;
+    live_next = 6'b111_110;
+    grants_all(1'b1);
+    for (int unsigned n = 0; n < 20 && packets[id].first_out < 0; n++) begin
+      steps(1);
+    end
+    $display("port %0d: head on a dead port handed back %0d and on the crossbar %0d cycles after the drop",
+             PortIndex, handback_cycle - drop, packets[id].first_out - drop);
+    if (handback_cycle != drop) begin
+      fail($sformatf("head on a dead port handed back %0d cycles after the drop",
+                     handback_cycle - drop));
+    end
+    if (packets[id].route.ports != 7'b000_1000) begin
+      fail($sformatf("head handed back routed to %b, expected Y+", packets[id].route.ports));
+    end
+    if (packets[id].first_out < 0 || packets[id].first_out - drop > 4) begin
+      fail($sformatf("head handed back left %0d cycles after the drop",
+                     packets[id].first_out - drop));
+    end
+    drain();
+    set_links('1);
+
+    // X+ drops under a head that can still take Y+
+    grants_all(1'b0);
+    id = next_packet;
+    queue_packet(LaneAdaptive, 2, corner, 0, 0, 0, 0);
+    send_all(20);
+    steps(4);
+    live_next = 6'b111_110;
+    steps(8);
+    if (packets[id].rerouted || packets[id].route.ports != 7'b000_1010) begin
+      fail($sformatf("head with a live port left handed back or rerouted to %b",
+                     packets[id].route.ports));
+    end
+    drain();
+    set_links('1);
+
+    // Parked on X+ and Y+, then X+ up and down again
+    set_links(6'b111_010);
+    grants_all(1'b0);
+    id = next_packet;
+    queue_packet(LaneAdaptive, 1, corner, 0, 0, 0, 0);
+    send_all(20);
+    steps(4);
+    if (parked[LaneAdaptive] !== 1'b1) begin
+      fail("head routed with no live minimal port not parked");
+    end
+    live_next = 6'b111_011;
+    steps(3);
+    live_next = 6'b111_010;
+    steps(8);
+    if (packets[id].rerouted) begin
+      fail("parked head handed back");
+    end
+    set_links('1);
+    drain();
+    dead_aware = 1'b0;
+  endtask
+
   // Route compute over live links, and detour answers with no live port, which
   // are shown as answered until the head is recovered
   task automatic test_dead_outputs();
@@ -2396,6 +2509,8 @@ module tb_input_port_env
     empty_percent = 0;
     blocked_cycles = 0;
     reroute_count = 0;
+    dead_aware = 1'b0;
+    handback_cycle = -1;
     timeout_count = 0;
     truncate_flits = 0;
     synth_flits = 0;
@@ -2429,6 +2544,7 @@ module tb_input_port_env
     test_reroute();
     test_timeout();
     test_dead_outputs();
+    test_dead_handback();
     test_control();
     for (int unsigned s = 1; s <= 6; s++) begin
       test_random_faults(32'h00c0_ffee * s + PortIndex, 8);
