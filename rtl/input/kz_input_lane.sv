@@ -734,14 +734,18 @@ module kz_input_lane
     end
   end
 
-  // Pending credits
+  // Pending credits. A popped or dropped flit sends its credit in its own cycle
+  // when nothing else is owed, which saves a cycle of the credit loop, and the
+  // pop comes from registers only. A refused flit's credit comes from the pins,
+  // so it goes through the counter. Nothing is sent in the rise cycle, because
+  // the free slots loaded then already count that cycle's pop.
   logic   [CountWidth:0] pending_sum;
   count_t                free_slots;
 
   assign free_slots = count_t'(Depth) - (fifo_count + count_t'(accept) - count_t'(fifo_pop));
   assign pending_sum = {1'b0, pending_q} + (CountWidth + 1)'(fifo_pop) +
                        (CountWidth + 1)'(error_credit) - (CountWidth + 1)'(credit_o);
-  assign credit_o = tx_live_i && (pending_q != '0);
+  assign credit_o = tx_live_i && tx_live_q && ((pending_q != '0) || fifo_pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -84,6 +84,7 @@ module tb_input_port_env
     bit          bound;
     bit          bank;
     bit          rerouted;
+    longint      handback;
     bit          parked;
     bit          truncated;
     route_kind_e kind;
@@ -179,6 +180,7 @@ module tb_input_port_env
   int unsigned recovery_packet;
   int unsigned next_packet;
   int unsigned credits_up      [ NumLanes];
+  int unsigned credits_fresh   [ NumLanes];
   int unsigned expected_events [NumEvents];
   int unsigned seen_events     [NumEvents];
   longint      out_log         [        $];
@@ -215,6 +217,8 @@ module tb_input_port_env
   int unsigned marked_flits;
   int unsigned reroute_count;
   bit          dead_aware;
+  bit          log_credits;
+  longint      credit_log      [ NumLanes]    [$];
   longint      handback_cycle;
   int unsigned timeout_count;
   int unsigned bound_heads;
@@ -673,13 +677,20 @@ module tb_input_port_env
     end
   endtask
 
+  // A credit may come in the cycle its slot frees, so the partner, like any
+  // link, uses it from the next cycle on
   task automatic check_credits(input int unsigned occupancy[NumLanes]);
     for (int unsigned l = 0; l < NumLanes; l++) begin
+      credits_fresh[l] = 0;
       if (credit.credit[l] === 1'b1) begin
         if (!tx_live) begin
           fail($sformatf("lane %0d credit while the link is down", l));
         end else begin
           credits_up[l]++;
+          credits_fresh[l] = 1;
+          if (log_credits) begin
+            credit_log[l].push_back(cycle);
+          end
         end
       end else if (credit.credit[l] !== 1'b0) begin
         fail($sformatf("lane %0d credit unknown", l));
@@ -796,6 +807,13 @@ module tb_input_port_env
           pick = n;
         end
       end
+      // A head written in the cycle of a handback has already taken the
+      // candidate register when the two requests look alike
+      if (pick >= 0 && lookup_order.size() != 0 &&
+          packets[lookup_order[0]].arrival <= packets[reroute_set[pick]].handback &&
+          request_matches(packets[lookup_order[0]], lookup_req)) begin
+        pick = -1;
+      end
       if (pick >= 0) begin
         id = reroute_set[pick];
         known = 1'b1;
@@ -889,6 +907,7 @@ module tb_input_port_env
       return 1'b0;
     end
     packets[id].rerouted = 1'b1;
+    packets[id].handback = cycle;
     packets[id].seen_routed = 1'b0;
     packets[id].stored = 1'b0;
     packets[id].discard = 1'b0;
@@ -1006,7 +1025,7 @@ module tb_input_port_env
         int unsigned l;
         l = (start + n) % NumLanes;
         if (send_queue[l].size() != 0 && idle_cycles >= send_queue[l][0].gap &&
-            (send_queue[l][0].without_credit || credits_up[l] != 0)) begin
+            (send_queue[l][0].without_credit || credits_up[l] > credits_fresh[l])) begin
           item = send_queue[l].pop_front();
           drive.valid = 1'b1;
           drive.lane = lane_e'(l);
@@ -1104,6 +1123,7 @@ module tb_input_port_env
   task automatic partners();
     kz_vc_front_t                  seen     [NumLanes];
     int unsigned                   occupancy[NumLanes];
+    int unsigned                   kept     [NumLanes];
     int                            popped;
     kz_flit_t                      drive;
     logic           [NumLanes-1:0] grants;
@@ -1126,8 +1146,19 @@ module tb_input_port_env
         occupancy[l] += waiting[l][n].synth ? 0 : 1;
       end
     end
+    // The flit popped or dropped in this cycle may already have its credit back
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      bit leaving;
+      if (pending_valid && pending_lane == l) begin
+        leaving = !pending_flit.synth;
+      end else begin
+        leaving = waiting[l].size() != 0 && packets[waiting[l][0].packet].discard &&
+            !waiting[l][0].synth;
+      end
+      kept[l] = occupancy[l] - (leaving ? 1 : 0);
+    end
     count_events();
-    check_credits(occupancy);
+    check_credits(kept);
     check_front(seen);
     popped = check_xbar();
     drop_discarded(popped);
@@ -1462,6 +1493,70 @@ module tb_input_port_env
     drain();
     expect_timing(id, Cfg.DetourTable ? 3 : 2, "head in a fault region");
     region = 1'b0;
+  endtask
+
+  // A lane that owes no other credit returns a flit's credit in the cycle the
+  // flit is popped, which is the cycle after its grant. A head reaching the pins
+  // in cycle 0 with no contention is therefore credited in cycle 3. After
+  // tx_live rises in cycle r, each lane sends its free slots one a cycle from
+  // cycle r + 1.
+  task automatic expect_credits(input lane_e lane, input longint expected[$], input string what);
+    if (credit_log[lane] != expected) begin
+      fail($sformatf("%s: lane %0d credits in cycles %p, expected %p", what, lane,
+                     credit_log[lane], expected));
+    end
+  endtask
+
+  task automatic test_credit_timing();
+    longint      expected[$];
+    longint      rise;
+    int unsigned id;
+    configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
+    set_policy(100, 100, 100);
+    drain();
+
+    // One head, then packets streaming on each lane
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      credit_log[l].delete();
+    end
+    log_credits = 1'b1;
+    id = next_packet;
+    queue_packet(LaneAdaptive, 1, '{z: 4'd1, y: 4'd2, x: 4'd0}, 0, 0, 0, 0);
+    drain();
+    expect_credits(LaneAdaptive, '{packets[id].arrival + 3}, "one head");
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      credit_log[l].delete();
+      out_log.delete();
+      for (int unsigned n = 0; n < 4; n++) begin
+        queue_packet(lane_e'(l), (l == LaneControl) ? 1 : 1 + n, random_node(0), 0, 0, 0, 0);
+      end
+      drain();
+      expect_credits(lane_e'(l), out_log, "packets streaming");
+    end
+
+    // Free slots after a rise, with flits held on the adaptive lane
+    grants_all(1'b0);
+    queue_packet(LaneAdaptive, 3, random_node(0), 0, 0, 0, 0);
+    send_all(20);
+    link_down();
+    steps(10);
+    rx_live = 1'b1;
+    steps(4);
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      credit_log[l].delete();
+    end
+    rise = cycle - 1;
+    tx_live = 1'b1;
+    steps(Cfg.AdaptiveDepth + 4);
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      expected.delete();
+      for (int unsigned n = 1; n <= lane_depth(l) - ((l == LaneAdaptive) ? 3 : 0); n++) begin
+        expected.push_back(rise + n);
+      end
+      expect_credits(lane_e'(l), expected, "rise");
+    end
+    log_credits = 1'b0;
+    drain();
   endtask
 
   // Back-to-back packets on one lane leave at one flit per cycle
@@ -2511,6 +2606,7 @@ module tb_input_port_env
     reroute_count = 0;
     dead_aware = 1'b0;
     handback_cycle = -1;
+    log_credits = 1'b0;
     timeout_count = 0;
     truncate_flits = 0;
     synth_flits = 0;
@@ -2528,6 +2624,7 @@ module tb_input_port_env
 
     test_latency();
     test_back_to_back();
+    test_credit_timing();
     test_protocol_errors();
     test_discard();
     test_recovery();
