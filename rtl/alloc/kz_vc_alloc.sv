@@ -443,6 +443,9 @@ module kz_vc_alloc
       a_release_once :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         $onehot0({reroute[port][lane], recover_i[port][lane], timeout_i[port][lane]}));
+      a_parked_waits :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        parked_i[port][lane] && !held_q[port][lane] |-> !reroute[port][lane]);
       a_pick_onehot :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         speculative[port][lane] |-> pick_single);
