@@ -208,9 +208,65 @@ Credits and link state
 Each input lane returns one credit pulse for each buffer slot it frees, and an
 output port sends a flit only while it holds a credit for that lane. The
 downstream buffer depths are 16 adaptive, 10 escape and 1 control flits per
-network port. The credit round trip is about 2L + 6 cycles for a link latency of
-L, so with L from 4 to 6 the adaptive lane runs at full rate, one escape lane
-reaches 10/18 to 10/14 of the link and the control lane one flit per round trip.
+network port. An input lane that owes no other credit sends the pulse in the
+cycle in which the flit leaves its buffer, so the sender must not use it for a
+flit that reaches the input in that same cycle. A link of one cycle or more
+already ensures this.
+
+The credit loop is the time from the cycle in which an output port takes a
+credit to the first cycle in which it can take the same credit again. With L
+cycles of link latency each way and no contention it depends on the flit that
+used the credit at the far end:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flit at the far end
+     - Credit loop
+     - L = 4
+     - L = 6
+   * - body or tail flit
+     - 2L + 5
+     - 13
+     - 17
+   * - head routed without a table
+     - 2L + 6
+     - 14
+     - 18
+   * - head that needs a table lookup
+     - 2L + 7
+     - 15
+     - 19
+
+A lane of D slots therefore carries at most D flits per loop on one link. The
+table gives that bound for one-flit packets, whose loop is that of their head.
+Adaptive heads outside a fault region route without a table, while escape heads
+and relayed control heads always need one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane
+     - Slots
+     - L = 4
+     - L = 6
+   * - adaptive
+     - 16
+     - 1 flit per cycle
+     - 16/18 = 0.89
+   * - escape
+     - 10
+     - 10/15 = 0.67
+     - 10/19 = 0.53
+   * - control, relayed
+     - 1
+     - 1/15
+     - 1/19
+
+Long packets approach the body-flit loop, so a stream of 9-flit packets on the
+adaptive lane of a 6-cycle link reaches about 16/17 of the link. The
+back-to-back network test (``make test-net``, ``back_to_back``) measures the
+adaptive lane with one-flit packets at L = 4 and L = 6.
 
 Port 0's output lanes count the egress buffers (16 adaptive, 10 escape) and
 the mailbox receive FIFO (``MailboxDepth`` control flits).
@@ -261,7 +317,9 @@ most credits.
    adaptive lane, both directions when the offset is exactly k/2, masked by the
    live links. A dimension with radix 1 is absent. When no minimal direction is
    live, the head keeps every minimal direction and leaves as soon as one of
-   them comes up, or is recovered by the deadlock detector.
+   them comes up, or is recovered by the deadlock detector. Such a route is
+   called parked. A head whose route had a live port when it was computed and
+   has lost all of them is routed again instead (see Link faults).
 5. An escape head takes the up*/down* entry of the bank it is bound to (see
    Tables and epochs). In the up phase the up and down masks are legal, in the
    down phase only the down mask, and the legal set is masked by the live links.
@@ -389,16 +447,32 @@ sending, only drained packets are switched toward it.
 
 A head that holds an output lane on a port that is not sending and has not been
 switched is handed back to route compute, and the output lane is free from the
-next cycle. The same happens to a routed escape or control head without an
-output lane whose candidate ports have all stopped sending, unless it goes to
-port 0. An adaptive head in that state waits and is counted as blocked. Route compute
-runs again for it with the links live at that time, ahead of heads that wait for
-their first route. Escape and control heads look up their bound bank again, and
-a recovered head looks up its escape route again in the bank it is bound to. A
-head is not handed back in a cycle in which it is granted, and a handback goes
-before a recovery or a timeout of the same head in the same cycle. Escape and
-control heads therefore do not wait on a dead output. They leave on another legal
-output or are ejected as a lost escape path.
+next cycle. The same happens to a routed head on any lane without an output lane
+whose candidate ports have all stopped sending, unless it goes to port 0, its
+route is parked (Routing, rule 4) or its candidate set is empty. An adaptive head
+whose set keeps a port that is sending keeps its route and leaves by one of the
+ports still sending, and the port that stopped is not picked while it is down.
+
+Route compute runs again for a handed-back head with the links live at that
+time, ahead of heads that wait for their first route. A head written in the
+cycle of the handback may already hold the route-compute stage and then goes
+first. An adaptive head outside a fault region takes the minimal directions live
+then, or is parked when none is. Inside a fault region it looks up the detour
+mask of the current bank again, masked by the links live when the answer
+arrives, and an empty answer waits for the deadlock detector as in rule 3.
+Escape and control heads look up their bound bank again, and a recovered head
+looks up its escape route again in the bank it is bound to. A head is not handed
+back in a cycle in which it is granted, and a handback goes before a recovery or
+a timeout of the same head in the same cycle. Heads therefore do not wait on a
+dead output while another legal output is up. An adaptive head leaves by another
+live minimal or detour port, and an escape or control head leaves on another
+legal output or is ejected as a lost escape path.
+
+As an example, take an adaptive head at node (3, 2, 1) of a 4 x 4 x 4 torus for
+node (0, 3, 1), routed while Y+ was down, so its set is X+ alone. Y+ comes up,
+and X+ drops in cycle *d* while the head waits for an X+ credit. The head is
+handed back in cycle *d*, routed to Y+ in cycle *d*\ +2 and can be granted in
+cycle *d*\ +3, well before the blocked-head threshold.
 
 The table lists what a drop loses and where it is counted.
 
@@ -420,7 +494,8 @@ The table lists what a drop loses and where it is counted.
    * - packet being sent
      - its remaining flits are discarded
      - ``CNT_DRAIN`` and ``CNT_DRAIN_FLIT``
-   * - head allocated to the port but not switched
+   * - head allocated to the port, or left with no candidate port that is
+       sending, but not switched
      - routed again, nothing lost
      -
    * - escape and control heads waiting for a credit of the port
@@ -433,7 +508,11 @@ Latency and throughput
 A head arriving on an input port's pins in cycle 0 is on the output pins in cycle
 4 outside a fault region and in cycle 5 when it needs a table lookup, with no
 contention. Body flits follow at one flit per cycle. Back-to-back packets on one
-lane, one-flit packets included, move at one flit per cycle.
+lane, one-flit packets included, move at one flit per cycle while the lane's
+credits cover the credit loop (see Credits and link state). A flit that reaches
+the input pins in cycle 0 returns its credit in cycle 2 when it is a body flit
+that moves straight on, in cycle 3 when it is a head routed without a table and
+in cycle 4 when it is a head that needs a table lookup.
 
 The two table banks each serve one lookup per cycle. A router inside a fault
 region whose traffic is made only of one-flit packets saturates near 0.25

@@ -179,8 +179,8 @@ therefore shows on egress 8 cycles after its beat was accepted.
 Signals between units
 ---------------------
 
-The bundles are packed structs of ``kz_pkg``, apart from the grant, recovery,
-reroute, timeout and credit-take vectors and the link state. The table gives the source and sink of each and the
+The bundles are packed structs of ``kz_pkg``, apart from the parked, grant,
+recovery, reroute, timeout and credit-take vectors and the link state. The table gives the source and sink of each and the
 cycle in which it is valid, counted as in the pipeline table.
 
 .. list-table::
@@ -201,8 +201,8 @@ cycle in which it is valid, counted as in the pipeline table.
      - combinational in cycle 3, registered into the output register
    * - ``kz_credit_t``
      - input port to the upstream output port
-     - one pulse per lane and cycle, from a pending counter gated by
-       ``tx_live``
+     - one pulse per lane and cycle, from the pending counter and the pop of
+       the cycle, both registered, gated by ``tx_live``
    * - ``kz_lookup_req_t``
      - input port to ``kz_route_lookup``
      - combinational from registers in cycle 1, granted (``lookup_gnt``) in the
@@ -217,6 +217,10 @@ cycle in which it is valid, counted as in the pipeline table.
    * - ``kz_vc_front_t``
      - input lane to allocator
      - a register per lane, not combinational from this cycle's grant
+   * - ``parked``
+     - input lane to allocator
+     - a register per lane beside the front, the route of the front packet
+       was made with no live minimal port
    * - ``grant``, ``recover``, ``timeout``
      - allocator to input port
      - combinational in the allocation cycle (cycle 2). A timeout does not
@@ -359,6 +363,12 @@ selects between the two. When the front flit is a tail, the leaving view shows
 the next packet's record, which is how the next head appears routed in the cycle
 after its predecessor's tail is granted.
 
+Beside the front register the lane keeps a parked flag (``front_parked_o``)
+for the front packet, copied from its record like the route. It is set when
+route compute found no live minimal port (rule 7 below) and is clear for every
+other route, so the allocator can tell a head that is waiting for its first live
+port from one that has lost its last.
+
 A granted flit is popped in the next cycle (from ``grant_q``) and driven on
 ``xbar_flit_o`` with its lane, framing and data unchanged, apart from the poison
 and tail bits of a closed packet. A packet whose route has ``discard`` set is
@@ -404,8 +414,8 @@ the pipeline table. The candidate is decided in this order:
 6. An adaptive head asks for ``LookupDetour`` while the region flag is set.
 7. Any other adaptive head takes every minimal port that is live, on the
    adaptive lane, without a lookup. With no live minimal port it takes the
-   whole minimal set and waits, as a blocked head, for a link to come up or
-   for the deadlock detector.
+   whole minimal set, its record is marked parked, and it waits, as a blocked
+   head, for a link to come up or for the deadlock detector.
 8. An escape or control head asks for ``LookupEscape`` with its phase, its
    ``bound`` flag and its bank.
 
@@ -426,7 +436,10 @@ in the third.
 
 A head handed back by ``reroute_i`` has its record marked unrouted and its
 pending flag set, and it is decided again by the rules above with the live
-links of that time. An escape or control head looks up its bound bank again. A
+links of that time. The pending flag is set at the end of the handback cycle,
+so a head written in that cycle into an idle port is loaded into the candidate
+register first. An adaptive head inside a fault region asks for
+``LookupDetour`` again. An escape or control head looks up its bound bank again. A
 head taken by ``timeout_i`` on the escape or control lane keeps its record, and
 its route becomes {port 0, ``to_local``, ``eject``, escape timeout} with its
 lane and binding kept. The new route shows in the front register in the next
@@ -458,8 +471,21 @@ Credit return
 Each lane has a pending-credit counter. It is zero while ``tx_live`` is low, is
 loaded with the lane's free slots in the cycle ``tx_live`` rises, and afterwards
 adds one for each popped or dropped flit and for each flit discarded for a
-framing error. The lane sends one pulse per cycle while the counter is not zero.
-A synthesized tail returns nothing.
+framing error. The lane sends one pulse per cycle while the counter is not zero
+or a flit is popped or dropped in that cycle, and the pulse takes one from the
+counter. The pop and the drop come from registers (``grant_q`` and the front
+register), so the credit pin sees a few gates after a flop. The credit of a
+framing error comes from the pins and goes through the counter, one cycle later.
+Nothing is sent in the rise cycle, because the free slots loaded then already
+count that cycle's pop. A synthesized tail returns nothing.
+
+A one-flit adaptive packet written in cycle 0 is routed in cycle 1, granted in
+cycle 2, and popped in cycle 3, which is also the cycle of its credit. Upstream,
+the credit is counted at the end of the cycle it arrives and can be taken again
+in the next one, and a take in cycle *A* puts the flit on the link in cycle
+*A*\ +2. The loop is therefore 2 + L + 3 + L + 1 = 2L + 6 cycles for such a head,
+one less for a body flit that moves straight on and one more for a head that
+needs a lookup.
 
 Route lookup
 ------------
@@ -692,10 +718,11 @@ the end of the cycle and is kept until the tail is switched, whatever the link
 does meanwhile, and the VC stays busy until then. A drained lane requests firmly
 without a credit. Its grants take no credit and carry ``drain`` in the crossbar
 setting, and the output port discards the flit. A head that has not been
-switched and either holds a VC on a dead port or, without a VC, has an escape
-or control route whose ports are all dead (and is not ``to_local``) gets
-``reroute_o``. An adaptive route with every port dead is left to the deadlock
-detector. A rerouted head's VC is
+switched and either holds a VC on a dead port or, without a VC, has a route
+whose ports are all dead gets ``reroute_o``, unless the route is ``to_local``,
+parked or empty. A parked route and an empty detour set are left to the
+deadlock detector, because route compute would give them the same set again.
+A rerouted head's VC is
 free from the next cycle. Such a head holds no credit on the dead port, and a
 reroute therefore does not meet a grant. It goes before a recovery or a timeout of the
 same head.
@@ -953,8 +980,9 @@ all simulations.
      - FIFO count matches the ungranted flits, grants only to a body or routed
        head, recovery only of a routed head without a grant, popped flit is the
        granted one, route written only into an unrouted record, discarded
-       packets hidden, credits within the lane depth, no credit while
-       ``tx_live`` is low, port 0 head shown only when complete, one close per
+       packets hidden, parked flag copied from the record, credits within the
+       lane depth, no credit while ``tx_live`` is low, port 0 head shown only
+       when complete, one close per
        open packet, at most one synthesized tail at a time, reroute and timeout
        only of a routed front head without a grant
    * - ``kz_input_port``
