@@ -219,8 +219,8 @@ cycle in which it is valid, counted as in the pipeline table.
      - a register per lane, not combinational from this cycle's grant
    * - ``parked``
      - input lane to allocator
-     - a register per lane beside the front, the route of the front packet
-       was made with no live minimal port
+     - the front packet's record read at the registered front pointer, set
+       when its route was made with no live minimal port
    * - ``grant``, ``recover``, ``timeout``
      - allocator to input port
      - combinational in the allocation cycle (cycle 2). A timeout does not
@@ -363,11 +363,13 @@ selects between the two. When the front flit is a tail, the leaving view shows
 the next packet's record, which is how the next head appears routed in the cycle
 after its predecessor's tail is granted.
 
-Beside the front register the lane keeps a parked flag (``front_parked_o``)
-for the front packet, copied from its record like the route. It is set when
-route compute found no live minimal port (rule 7 below) and is clear for every
-other route, so the allocator can tell a head that is waiting for its first live
-port from one that has lost its last.
+Each record also holds a parked flag, which the lane shows for its front packet
+on ``front_parked_o``. It is set when route compute found no live minimal port
+(rule 7 below) and is cleared by a lookup answer, so the allocator can tell a
+head that is waiting for its first live port from one that has lost its last.
+The flag is read from the record at the registered front pointer rather than
+kept in the front register, because it matters only beside a routed front head
+and should not add to the state that the grant selects.
 
 A granted flit is popped in the next cycle (from ``grant_q``) and driven on
 ``xbar_flit_o`` with its lane, framing and data unchanged, apart from the poison
@@ -980,9 +982,8 @@ all simulations.
      - FIFO count matches the ungranted flits, grants only to a body or routed
        head, recovery only of a routed head without a grant, popped flit is the
        granted one, route written only into an unrouted record, discarded
-       packets hidden, parked flag copied from the record, credits within the
-       lane depth, no credit while ``tx_live`` is low, port 0 head shown only
-       when complete, one close per
+       packets hidden, credits within the lane depth, no credit while
+       ``tx_live`` is low, port 0 head shown only when complete, one close per
        open packet, at most one synthesized tail at a time, reroute and timeout
        only of a routed front head without a grant
    * - ``kz_input_port``
@@ -1022,7 +1023,8 @@ all simulations.
        on a held VC, one owner per output VC matching its busy flag, no
        discarded route shown, one-hot pick, drain only on a held VC whose head
        was switched, reroute only without a grant or an allocation, at most one
-       of reroute, recovery and timeout
+       of reroute, recovery and timeout, no reroute of a parked head without a
+       VC
    * - ``kz_sw_alloc``
      - one chosen lane that requests, one target, adaptive chosen at the
        fairness limit, speculative grant only with VC allocation, firm requests
