@@ -152,6 +152,7 @@ module kz_input_lane
 
   // Front and grant
   kz_vc_front_t               front_q;
+  logic                       front_parked_q;
   logic                       front_complete_q;
   logic                       grant_q;
   logic                       synth_q;
@@ -223,6 +224,7 @@ module kz_input_lane
   end
 
   assign front_o = current_front;
+  assign front_parked_o = front_parked_q;
 
   // Grant and drop. The synthesized tail has no slot, so it pops nothing.
   logic drop;
@@ -506,11 +508,6 @@ module kz_input_lane
   assign front_bound_o = bound_q[front_packet_q];
   assign front_bank_o = bank_q[front_packet_q];
 
-  // The allocator reads the parked flag only beside a routed front head, whose
-  // record it comes from, so it is kept out of the front register and the
-  // grant's select.
-  assign front_parked_o = parked_q[front_packet_q];
-
   // Route state of a packet as the front will see it next cycle
   typedef struct packed {
     logic      routed;
@@ -542,15 +539,19 @@ module kz_input_lane
   packet_view_t hold_packet;
   packet_view_t recover_packet;
   packet_view_t timeout_packet;
+  logic         hold_parked;
 
   always_comb begin
     hold_packet = '{routed: front_q.routed, route: front_q.route, complete: current_complete};
+    hold_parked = front_parked_q;
     if (compute_valid_i && compute_packet_i == front_packet_q) begin
       hold_packet.route  = compute_route_i;
       hold_packet.routed = 1'b1;
+      hold_parked        = compute_parked_i;
     end else if (response_valid_i && response_packet_i == front_packet_q) begin
       hold_packet.route  = response_route_i;
       hold_packet.routed = 1'b1;
+      hold_parked        = 1'b0;
     end
     if (closing && last_packet_q == front_packet_q) begin
       hold_packet.complete = 1'b1;
@@ -563,21 +564,26 @@ module kz_input_lane
 
   // Following packet, with this cycle's route writes and close
   packet_view_t following_packet;
+  logic         following_parked;
 
   always_comb begin
     following_packet = '{routed: 1'b0, route: front_q.route, complete: 1'b0};
+    following_parked = 1'b0;
     if (several(packet_count_q)) begin
       following_packet = '{
           routed: routed_q[next_packet],
           route: route_q[next_packet],
           complete: complete_q[next_packet]
       };
+      following_parked = parked_q[next_packet];
       if (compute_valid_i && compute_packet_i == next_packet) begin
         following_packet.route  = compute_route_i;
         following_packet.routed = 1'b1;
+        following_parked        = compute_parked_i;
       end else if (response_valid_i && response_packet_i == next_packet) begin
         following_packet.route  = response_route_i;
         following_packet.routed = 1'b1;
+        following_parked        = 1'b0;
       end
       if (closing && last_packet_q == next_packet) begin
         following_packet.complete = 1'b1;
@@ -627,6 +633,7 @@ module kz_input_lane
   // Front state after the cycle, for each outcome
   typedef struct packed {
     kz_vc_front_t front;
+    logic         parked;
     logic         complete;
     logic         show_write;
     logic         show_body;
@@ -645,6 +652,7 @@ module kz_input_lane
 
   assign hold_state = '{
           front: hold_front,
+          parked: hold_parked,
           complete: hold_packet.complete,
           show_write: !hold_present,
           show_body: !hold_present && !(hold_packet.routed && hold_packet.route.discard),
@@ -654,6 +662,7 @@ module kz_input_lane
       };
   assign recover_state = '{
           front: recover_front,
+          parked: 1'b0,
           complete: recover_packet.complete,
           show_write: !hold_present,
           show_body: !hold_present,
@@ -663,6 +672,7 @@ module kz_input_lane
       };
   assign timeout_state = '{
           front: timeout_front,
+          parked: 1'b0,
           complete: timeout_packet.complete,
           show_write: !hold_present,
           show_body: !hold_present,
@@ -672,6 +682,7 @@ module kz_input_lane
       };
   assign advance_state = '{
           front: advance_front,
+          parked: current_framing.tail ? following_parked : hold_parked,
           complete: advance_packet.complete,
           show_write: !advance_present,
           show_body: !advance_present && !(advance_packet.routed && advance_packet.route.discard),
@@ -682,6 +693,7 @@ module kz_input_lane
   // Writes are blocked in the closing cycle, so the write copies do not matter
   assign synth_state = '{
           front: synth_front,
+          parked: hold_parked,
           complete: 1'b1,
           show_write: 1'b0,
           show_body: 1'b0,
@@ -699,6 +711,7 @@ module kz_input_lane
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       front_q          <= '0;
+      front_parked_q   <= 1'b0;
       front_complete_q <= 1'b0;
       head_written_q   <= 1'b0;
       body_written_q   <= 1'b0;
@@ -712,6 +725,7 @@ module kz_input_lane
       body_written_q   <= accept && !write_head_i;
       tail_written_q   <= write_tail_i;
       front_q          <= next_state.front;
+      front_parked_q   <= next_state.parked;
       front_complete_q <= next_state.complete;
       show_write_q     <= next_state.show_write;
       show_body_q      <= next_state.show_body;
@@ -785,6 +799,8 @@ module kz_input_lane
     (packet_count_q != '0) |-> current_complete == complete_q[front_packet_q]);
   a_front_route_copy : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (packet_count_q != '0) && front_q.routed |-> front_q.route == route_q[front_packet_q]);
+  a_front_parked_copy : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (packet_count_q != '0) && front_q.routed |-> front_parked_q == parked_q[front_packet_q]);
   a_discard_hidden : assert property (@(posedge clk_i) disable iff (!rst_ni)
     front_o.valid |-> !(front_o.routed && front_o.route.discard));
   // Holds while the sender keeps to its credits
