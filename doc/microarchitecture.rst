@@ -219,8 +219,8 @@ cycle in which it is valid, counted as in the pipeline table.
      - a register per lane, not combinational from this cycle's grant
    * - ``parked``
      - input lane to allocator
-     - the front packet's record read at the registered front pointer, set
-       when its route was made with no live minimal port
+     - a register per lane beside the front, set when the route of the front
+       packet was made with no live minimal port
    * - ``grant``, ``recover``, ``timeout``
      - allocator to input port
      - combinational in the allocation cycle (cycle 2). A timeout does not
@@ -363,13 +363,11 @@ selects between the two. When the front flit is a tail, the leaving view shows
 the next packet's record, which is how the next head appears routed in the cycle
 after its predecessor's tail is granted.
 
-Each record also holds a parked flag, which the lane shows for its front packet
-on ``front_parked_o``. It is set when route compute found no live minimal port
-(rule 7 below) and is cleared by a lookup answer, so the allocator can tell a
-head that is waiting for its first live port from one that has lost its last.
-The flag is read from the record at the registered front pointer rather than
-kept in the front register, because it matters only beside a routed front head
-and should not add to the state that the grant selects.
+Each record also holds a parked flag, and the lane keeps a copy for its front
+packet in a register beside the front (``front_parked_o``), prepared with the
+same outcomes as the route. It is set when route compute found no live minimal
+port (rule 7 below) and is cleared by a lookup answer, so the allocator can tell
+a head that is waiting for its first live port from one that has lost its last.
 
 A granted flit is popped in the next cycle (from ``grant_q``) and driven on
 ``xbar_flit_o`` with its lane, framing and data unchanged, apart from the poison
@@ -982,8 +980,9 @@ all simulations.
      - FIFO count matches the ungranted flits, grants only to a body or routed
        head, recovery only of a routed head without a grant, popped flit is the
        granted one, route written only into an unrouted record, discarded
-       packets hidden, credits within the lane depth, no credit while
-       ``tx_live`` is low, port 0 head shown only when complete, one close per
+       packets hidden, parked flag copied from the record, credits within the
+       lane depth, no credit while ``tx_live`` is low, port 0 head shown only
+       when complete, one close per
        open packet, at most one synthesized tail at a time, reroute and timeout
        only of a routed front head without a grant
    * - ``kz_input_port``
