@@ -84,6 +84,8 @@ module tb_input_port_env
     bit          bound;
     bit          bank;
     bit          rerouted;
+    longint      handback;
+    bit          parked;
     bit          truncated;
     route_kind_e kind;
     bit          lookup;
@@ -124,6 +126,7 @@ module tb_input_port_env
   logic                           lookup_gnt;
   kz_lookup_rsp_t                 lookup_rsp;
   kz_vc_front_t    [NumLanes-1:0] front;
+  logic            [NumLanes-1:0] parked;
   logic            [NumLanes-1:0] grant;
   logic            [NumLanes-1:0] recover;
   logic            [NumLanes-1:0] reroute;
@@ -152,6 +155,7 @@ module tb_input_port_env
     .lookup_gnt_i(lookup_gnt),
     .lookup_rsp_i(lookup_rsp),
     .front_o     (front),
+    .parked_o    (parked),
     .grant_i     (grant),
     .recover_i   (recover),
     .reroute_i   (reroute),
@@ -176,6 +180,7 @@ module tb_input_port_env
   int unsigned recovery_packet;
   int unsigned next_packet;
   int unsigned credits_up      [ NumLanes];
+  int unsigned credits_fresh   [ NumLanes];
   int unsigned expected_events [NumEvents];
   int unsigned seen_events     [NumEvents];
   longint      out_log         [        $];
@@ -211,6 +216,10 @@ module tb_input_port_env
   int unsigned synth_flits;
   int unsigned marked_flits;
   int unsigned reroute_count;
+  bit          dead_aware;
+  bit          log_credits;
+  longint      credit_log      [ NumLanes]    [$];
+  longint      handback_cycle;
   int unsigned timeout_count;
   int unsigned bound_heads;
   int unsigned dec_seen;
@@ -371,6 +380,7 @@ module tb_input_port_env
     p = head;
     p.route = '0;
     p.lookup = 1'b1;
+    p.parked = 1'b0;
     if (p.dest == node_cfg.self) begin
       p.kind = RouteSelf;
       p.lookup = 1'b0;
@@ -406,6 +416,8 @@ module tb_input_port_env
           32'(node_cfg.radix_x), 32'(node_cfg.radix_y), 32'(node_cfg.radix_z));
       if ((minimal & link_live) != '0) begin
         minimal = minimal & link_live;
+      end else begin
+        p.parked = 1'b1;
       end
       p.kind = RouteMinimal;
       p.lookup = 1'b0;
@@ -565,6 +577,10 @@ module tb_input_port_env
              ));
       end
       if (!f.head || seen[l].routed) begin
+        if (seen[l].routed && parked[l] !== (!p.lookup && p.parked)) begin
+          fail($sformatf("lane %0d packet %0d parked %b, expected %b", l, id, parked[l],
+                         !p.lookup && p.parked));
+        end
         if (!seen[l].routed) begin
           fail($sformatf("lane %0d body flit shown unrouted", l));
         end else if (p.lookup) begin
@@ -661,13 +677,20 @@ module tb_input_port_env
     end
   endtask
 
+  // A credit may come in the cycle its slot frees, so the partner, like any
+  // link, uses it from the next cycle on
   task automatic check_credits(input int unsigned occupancy[NumLanes]);
     for (int unsigned l = 0; l < NumLanes; l++) begin
+      credits_fresh[l] = 0;
       if (credit.credit[l] === 1'b1) begin
         if (!tx_live) begin
           fail($sformatf("lane %0d credit while the link is down", l));
         end else begin
           credits_up[l]++;
+          credits_fresh[l] = 1;
+          if (log_credits) begin
+            credit_log[l].push_back(cycle);
+          end
         end
       end else if (credit.credit[l] !== 1'b0) begin
         fail($sformatf("lane %0d credit unknown", l));
@@ -784,6 +807,13 @@ module tb_input_port_env
           pick = n;
         end
       end
+      // A head written in the cycle of a handback has already taken the
+      // candidate register when the two requests look alike
+      if (pick >= 0 && lookup_order.size() != 0 &&
+          packets[lookup_order[0]].arrival <= packets[reroute_set[pick]].handback &&
+          request_matches(packets[lookup_order[0]], lookup_req)) begin
+        pick = -1;
+      end
       if (pick >= 0) begin
         id = reroute_set[pick];
         known = 1'b1;
@@ -877,6 +907,7 @@ module tb_input_port_env
       return 1'b0;
     end
     packets[id].rerouted = 1'b1;
+    packets[id].handback = cycle;
     packets[id].seen_routed = 1'b0;
     packets[id].stored = 1'b0;
     packets[id].discard = 1'b0;
@@ -892,9 +923,17 @@ module tb_input_port_env
            seen.route.ports == '0;
   endfunction
 
+  // A routed head none of whose outputs is live
+  function automatic bit dead_route(input kz_vc_front_t seen);
+    return seen.valid === 1'b1 && seen.head && seen.routed && !seen.route.to_local &&
+           (seen.route.ports[NumPorts-1:1] & link_live) == '0;
+  endfunction
+
   // Allocator partner. A head already recovered onto the escape lane is not
   // recovered again. A head with no output is recovered after BlockedCycles,
-  // as the deadlock detector would.
+  // as the deadlock detector would. With dead_aware set it also follows the
+  // rules for dead outputs: a head with no live output is never granted, and
+  // it is handed back unless its route is parked or empty.
   task automatic allocate(input kz_vc_front_t seen[NumLanes], output logic [NumLanes-1:0] grants,
                           output logic [NumLanes-1:0] recovers,
                           output logic [NumLanes-1:0] reroutes,
@@ -909,7 +948,8 @@ module tb_input_port_env
     timeouts = '0;
     for (int unsigned l = 0; l < NumLanes; l++) begin
       if (grants_on[l] && seen[l].valid === 1'b1 && (!seen[l].head || seen[l].routed) &&
-          !no_output(seen[l]) && waiting[l].size() != 0) begin
+          !no_output(seen[l]) && !(dead_aware && dead_route(seen[l])) &&
+          waiting[l].size() != 0) begin
         eligible.push_back(l);
       end
     end
@@ -940,7 +980,13 @@ module tb_input_port_env
       if (!grants[l] && !recovers[l] && seen[l].valid === 1'b1 && seen[l].head &&
           seen[l].routed && waiting[l].size() != 0) begin
         id = waiting[l][0].packet;
-        if ((force_reroute[l] || chance(reroute_percent)) && reroute_head(id)) begin
+        if (dead_aware && dead_route(seen[l]) && !no_output(seen[l]) && !parked[l]) begin
+          if (!reroute_head(id)) begin
+            fail($sformatf("lane %0d packet %0d cannot be handed back", l, id));
+          end
+          reroutes[l] = 1'b1;
+          handback_cycle = cycle;
+        end else if ((force_reroute[l] || chance(reroute_percent)) && reroute_head(id)) begin
           reroutes[l] = 1'b1;
           force_reroute[l] = 1'b0;
         end else if (l != LaneAdaptive && (force_timeout[l] || chance(timeout_percent))) begin
@@ -979,7 +1025,7 @@ module tb_input_port_env
         int unsigned l;
         l = (start + n) % NumLanes;
         if (send_queue[l].size() != 0 && idle_cycles >= send_queue[l][0].gap &&
-            (send_queue[l][0].without_credit || credits_up[l] != 0)) begin
+            (send_queue[l][0].without_credit || credits_up[l] > credits_fresh[l])) begin
           item = send_queue[l].pop_front();
           drive.valid = 1'b1;
           drive.lane = lane_e'(l);
@@ -1077,6 +1123,7 @@ module tb_input_port_env
   task automatic partners();
     kz_vc_front_t                  seen     [NumLanes];
     int unsigned                   occupancy[NumLanes];
+    int unsigned                   kept     [NumLanes];
     int                            popped;
     kz_flit_t                      drive;
     logic           [NumLanes-1:0] grants;
@@ -1099,8 +1146,19 @@ module tb_input_port_env
         occupancy[l] += waiting[l][n].synth ? 0 : 1;
       end
     end
+    // The flit popped or dropped in this cycle may already have its credit back
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      bit leaving;
+      if (pending_valid && pending_lane == l) begin
+        leaving = !pending_flit.synth;
+      end else begin
+        leaving = waiting[l].size() != 0 && packets[waiting[l][0].packet].discard &&
+            !waiting[l][0].synth;
+      end
+      kept[l] = occupancy[l] - (leaving ? 1 : 0);
+    end
     count_events();
-    check_credits(occupancy);
+    check_credits(kept);
     check_front(seen);
     popped = check_xbar();
     drop_discarded(popped);
@@ -1435,6 +1493,70 @@ module tb_input_port_env
     drain();
     expect_timing(id, Cfg.DetourTable ? 3 : 2, "head in a fault region");
     region = 1'b0;
+  endtask
+
+  // A lane that owes no other credit returns a flit's credit in the cycle the
+  // flit is popped, which is the cycle after its grant. A head reaching the pins
+  // in cycle 0 with no contention is therefore credited in cycle 3. After
+  // tx_live rises in cycle r, each lane sends its free slots one a cycle from
+  // cycle r + 1.
+  task automatic expect_credits(input lane_e lane, input longint expected[$], input string what);
+    if (credit_log[lane] != expected) begin
+      fail($sformatf("%s: lane %0d credits in cycles %p, expected %p", what, lane,
+                     credit_log[lane], expected));
+    end
+  endtask
+
+  task automatic test_credit_timing();
+    longint      expected[$];
+    longint      rise;
+    int unsigned id;
+    configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
+    set_policy(100, 100, 100);
+    drain();
+
+    // One head, then packets streaming on each lane
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      credit_log[l].delete();
+    end
+    log_credits = 1'b1;
+    id = next_packet;
+    queue_packet(LaneAdaptive, 1, '{z: 4'd1, y: 4'd2, x: 4'd0}, 0, 0, 0, 0);
+    drain();
+    expect_credits(LaneAdaptive, '{packets[id].arrival + 3}, "one head");
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      credit_log[l].delete();
+      out_log.delete();
+      for (int unsigned n = 0; n < 4; n++) begin
+        queue_packet(lane_e'(l), (l == LaneControl) ? 1 : 1 + n, random_node(0), 0, 0, 0, 0);
+      end
+      drain();
+      expect_credits(lane_e'(l), out_log, "packets streaming");
+    end
+
+    // Free slots after a rise, with flits held on the adaptive lane
+    grants_all(1'b0);
+    queue_packet(LaneAdaptive, 3, random_node(0), 0, 0, 0, 0);
+    send_all(20);
+    link_down();
+    steps(10);
+    rx_live = 1'b1;
+    steps(4);
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      credit_log[l].delete();
+    end
+    rise = cycle - 1;
+    tx_live = 1'b1;
+    steps(Cfg.AdaptiveDepth + 4);
+    for (int unsigned l = 0; l < NumLanes; l++) begin
+      expected.delete();
+      for (int unsigned n = 1; n <= lane_depth(l) - ((l == LaneAdaptive) ? 3 : 0); n++) begin
+        expected.push_back(rise + n);
+      end
+      expect_credits(lane_e'(l), expected, "rise");
+    end
+    log_credits = 1'b0;
+    drain();
   endtask
 
   // Back-to-back packets on one lane leave at one flit per cycle
@@ -2237,6 +2359,92 @@ module tb_input_port_env
     end
   endtask
 
+  // A routed adaptive head waiting for a port that drops goes back to route
+  // compute at once and leaves by the minimal port still live, long before the
+  // threshold. A head whose set keeps a live port keeps its route, and a parked
+  // head, routed while no minimal port was live, is not handed back when one of
+  // them comes up and drops again.
+  task automatic test_dead_handback();
+    node_t       corner;
+    int unsigned id;
+    longint      drop;
+    corner = '{z: 4'd1, y: 4'd3, x: 4'd0};
+    configure('{z: 4'd1, y: 4'd2, x: 4'd3}, 4, 4, 4, 64, 1'b0);
+    set_policy(100, 100, 100);
+    dead_aware = 1'b1;
+
+    // Routed to X+ alone while Y+ is down, then Y+ up and X+ down
+    set_links(6'b111_011);
+    grants_all(1'b0);
+    id = next_packet;
+    queue_packet(LaneAdaptive, 1, corner, 0, 0, 0, 0);
+    send_all(20);
+    steps(4);
+    set_links('1);
+    steps(2);
+    if (packets[id].rerouted || packets[id].route.ports != 7'b000_0010) begin
+      fail($sformatf("head routed to %b, expected X+ alone", packets[id].route.ports));
+    end
+    handback_cycle = -1;
+    drop = cycle;
+    live_next = 6'b111_110;
+    grants_all(1'b1);
+    for (int unsigned n = 0; n < 20 && packets[id].first_out < 0; n++) begin
+      steps(1);
+    end
+    $display("port %0d: head on a dead port handed back %0d and on the crossbar %0d cycles after the drop",
+             PortIndex, handback_cycle - drop, packets[id].first_out - drop);
+    if (handback_cycle != drop) begin
+      fail($sformatf("head on a dead port handed back %0d cycles after the drop",
+                     handback_cycle - drop));
+    end
+    if (packets[id].route.ports != 7'b000_1000) begin
+      fail($sformatf("head handed back routed to %b, expected Y+", packets[id].route.ports));
+    end
+    if (packets[id].first_out < 0 || packets[id].first_out - drop > 4) begin
+      fail($sformatf("head handed back left %0d cycles after the drop",
+                     packets[id].first_out - drop));
+    end
+    drain();
+    set_links('1);
+
+    // X+ drops under a head that can still take Y+
+    grants_all(1'b0);
+    id = next_packet;
+    queue_packet(LaneAdaptive, 2, corner, 0, 0, 0, 0);
+    send_all(20);
+    steps(4);
+    live_next = 6'b111_110;
+    steps(8);
+    if (packets[id].rerouted || packets[id].route.ports != 7'b000_1010) begin
+      fail($sformatf("head with a live port left handed back or rerouted to %b",
+                     packets[id].route.ports));
+    end
+    drain();
+    set_links('1);
+
+    // Parked on X+ and Y+, then X+ up and down again
+    set_links(6'b111_010);
+    grants_all(1'b0);
+    id = next_packet;
+    queue_packet(LaneAdaptive, 1, corner, 0, 0, 0, 0);
+    send_all(20);
+    steps(4);
+    if (parked[LaneAdaptive] !== 1'b1) begin
+      fail("head routed with no live minimal port not parked");
+    end
+    live_next = 6'b111_011;
+    steps(3);
+    live_next = 6'b111_010;
+    steps(8);
+    if (packets[id].rerouted) begin
+      fail("parked head handed back");
+    end
+    set_links('1);
+    drain();
+    dead_aware = 1'b0;
+  endtask
+
   // Route compute over live links, and detour answers with no live port, which
   // are shown as answered until the head is recovered
   task automatic test_dead_outputs();
@@ -2396,6 +2604,9 @@ module tb_input_port_env
     empty_percent = 0;
     blocked_cycles = 0;
     reroute_count = 0;
+    dead_aware = 1'b0;
+    handback_cycle = -1;
+    log_credits = 1'b0;
     timeout_count = 0;
     truncate_flits = 0;
     synth_flits = 0;
@@ -2413,6 +2624,7 @@ module tb_input_port_env
 
     test_latency();
     test_back_to_back();
+    test_credit_timing();
     test_protocol_errors();
     test_discard();
     test_recovery();
@@ -2429,6 +2641,7 @@ module tb_input_port_env
     test_reroute();
     test_timeout();
     test_dead_outputs();
+    test_dead_handback();
     test_control();
     for (int unsigned s = 1; s <= 6; s++) begin
       test_random_faults(32'h00c0_ffee * s + PortIndex, 8);
