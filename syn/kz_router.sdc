@@ -37,4 +37,5 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 $data_outputs
 
 # rst_ni is left untimed before placement, because until layout builds its tree
-# the reset net is one unbuffered wire to every flop and any delay on it is fiction
+# the reset net is one unbuffered wire to every flop and any delay on it is fiction.
+# Layout adds its delays before clock tree synthesis (kz_router_reset.sdc).
