@@ -74,7 +74,12 @@ module tb_network;
       assign net_if.link_up[n*NumNetPorts+p] = end_link_up[n*NumNetPorts+p];
     end
 
+`ifdef KZ_TB_GATE_NODE
+    // One node runs the synthesized netlist
+    kz_gate_node #(.Netlist(n == `KZ_TB_GATE_NODE)) u_router (
+`else
     kz_router u_router (
+`endif
       .clk_i        (clk),
       .rst_ni       (node_if.rst_n),
       .net_flit_i   (flit_in),
