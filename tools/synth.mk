@@ -61,7 +61,7 @@ synth_run = $(GATESYN) $(KZ_ROOT)/tools/synth/kz_synth.tcl \
   -rc $(ASAP7_DIR)/setRC.tcl \
   $(foreach pattern,$(SYNTH_DONT_USE),-dont_use '$(pattern)') \
   -effort $(SYNTH_EFFORT) -goal $(SYNTH_GOAL) -seed $(SYNTH_SEED) -threads $(SYNTH_THREADS) \
-  > $(3)/synth.log 2>&1
+  $(SYNTH_EXTRA_ARGS) > $(3)/synth.log 2>&1
 
 # $(call synth_report,TOP,OUTDIR,REPORT)
 synth_report = python3 $(KZ_ROOT)/tools/synth/kz_synth_report.py $(2) --top $(1) --seed $(SYNTH_SEED) \

@@ -21,6 +21,7 @@ SIM_NAME := poppy
 # $(call sim_compile,FILELIST,TOP,LOG): elaborate without running
 sim_compile = $(POPPY) sim --lint-only -f $(1) --top $(2) --timescale 1ns/1ps > $(3) 2>&1
 
-# Network testbench runs and synthesis
+# Network testbench runs, synthesis, and layout with its checks
 include $(KZ_ROOT)/tools/sim.mk
 include $(KZ_ROOT)/tools/synth.mk
+include $(KZ_ROOT)/tools/pnr.mk

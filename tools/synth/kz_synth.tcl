@@ -1,7 +1,8 @@
 # gatesyn script of make synth: one top at the slow corner, and the reports that kz_synth_report.py reads
 
 # Options, each a list of the values given
-set known {-top -f -sdc -out -lib -lef -rc -dont_use -define -param -reset -class -effort -goal -seed -threads}
+set known {-top -f -sdc -out -lib -lef -rc -dont_use -define -param -reset -class -effort -goal -seed -threads
+  -stages -same_polarity}
 foreach {key value} $argv {
   if {$key ni $known} { error "kz_synth: unknown option $key" }
   lappend opt($key) $value
@@ -19,6 +20,7 @@ foreach item $opt(-define) { lappend rtl -define $item }
 foreach item $opt(-param) { lappend rtl -parameter $item }
 
 # Synthesis
+if {[lindex $opt(-same_polarity) 0] eq "1"} { set_design_rules -same_polarity }
 read_liberty {*}$opt(-lib)
 read_lef {*}$opt(-lef)
 flow_source $opt(-rc)
@@ -27,7 +29,9 @@ set_thread_count $opt(-threads)
 read_rtl {*}$rtl
 if {$opt(-reset) ne ""} { set_reset_inputs $opt(-reset) }
 read_sdc $opt(-sdc)
-synthesize -effort $opt(-effort) -goal $opt(-goal) -seed $opt(-seed)
+set stages {}
+if {$opt(-stages) ne ""} { set stages [list -stages [lindex $opt(-stages) 0]] }
+synthesize -effort $opt(-effort) -goal $opt(-goal) -seed $opt(-seed) {*}$stages
 write_netlist $out/netlist.v
 
 # Summary, every failing endpoint and the worst path
