@@ -55,21 +55,22 @@ def read_final_log(path):
     area = None
     for index, line in enumerate(lines):
         if line.startswith("Cell type report:"):
-            total = None
-            rows = 0
+            cells = {}
             for number, row in enumerate(lines[index + 1:], index + 2):
                 match = re.fullmatch(r"  (\S.*?)\s+(\d+)\s+([\d.]+)", row)
                 if not match:
                     raise ReportError(f"{path}:{number}: cannot read cell table row: {row}")
+                cells[match.group(1)] = int(match.group(2))
                 if match.group(1) == "Total":
-                    total = int(match.group(2))
                     break
-                rows += int(match.group(2))
+            total = cells.pop("Total", None)
             if total is None:
                 raise ReportError(f"{path}: cell table has no total")
-            if rows != total:
-                raise ReportError(f"{path}: cell table rows add up to {rows}, total says {total}")
-            cells = total
+            if sum(cells.values()) != total:
+                raise ReportError(f"{path}: cell table rows add up to {sum(cells.values())}, total says {total}")
+            for kind in ("Fill cell", "Tap cell", "Sequential cell", "Macro"):
+                if kind not in cells:
+                    raise ReportError(f"{path}: cell table has no row '{kind}'")
         match = re.fullmatch(r"Design area ([\d.]+) um\^2 ([\d.]+)% utilization\.", line)
         if match:
             area = (float(match.group(1)), float(match.group(2)))
@@ -142,7 +143,10 @@ def main():
     lines = [f"{'Figure':44} {'Value':>22}  Result"]
     for name, value, passed in checks:
         lines.append(f"{name:44} {value:>22}  {'pass' if passed else 'FAIL'}")
-    lines.append(f"{'cells':44} {cells:>22}")
+    logic = sum(cells.values()) - cells["Fill cell"] - cells["Tap cell"]
+    lines.append(f"{'cells, fill and tap cells left out':44} {logic:>22}")
+    lines.append(f"{'registers':44} {cells['Sequential cell']:>22}")
+    lines.append(f"{'macros':44} {cells['Macro']:>22}")
     lines.append(f"{'area (um^2, macros included)':44} {area:>22.0f}")
     lines.append(f"{'utilization (%)':44} {utilization:>22.0f}")
     if run:
