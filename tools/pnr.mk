@@ -47,9 +47,10 @@ pnr-layout:
 	test $$status -eq 0 || (tail -n 40 $(PNR_DIR)/flow.log; exit 1)
 
 # Gate-level runs of the synthesized netlist, renamed so that it can sit beside the RTL
-# routers: reset from unknown state, and one network test with node PNR_GATE_NODE as the netlist
+# routers: reset from unknown state, and one network test with node PNR_GATE_NODE as the netlist.
+# Seed 3 fails the Y+ link of node 14, so the netlist routes by its tables and recovers.
 PNR_GATE_NETLIST = $(PNR_DIR)/gate/kz_router_netlist.v
-PNR_GATE_NODE ?= 5
+PNR_GATE_NODE ?= 14
 PNR_GATE_SEED ?= 3
 PNR_GATE_ARGS ?= +test=uniform +load=300 +cycles=2000 +fail_links=1
 PNR_GATE_SIM = -nospecify --threads 2
