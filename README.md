@@ -49,10 +49,10 @@ that are not built yet are in the known-issues list.
 | Folder | Content |
 |---|---|
 | `rtl/` | RTL, one module per file, file list `rtl/kz_router.f` |
-| `dv/` | unit testbenches (`dv/unit`), network testbench (`dv/tb`), mutants, test inputs |
+| `dv/` | unit testbenches (`dv/unit`), network testbench (`dv/tb`), gate-level tests (`dv/gate`), mutants, test inputs |
 | `doc/` | interface specification, microarchitecture, design review, epoch protocol |
 | `model/` | Murphi models of the table-epoch protocol |
-| `syn/` | timing constraints |
+| `syn/` | timing constraints, layout settings for ASAP7 (`syn/asap7`) and the layout report reader |
 | `sw/include/` | C register header |
 | `tools/` | everything that names the team's tools; see `tools/README.rst` |
 
@@ -63,7 +63,10 @@ the unit and network tests and the mutants of the units that have joined.
 `make synth` synthesizes and times the full router (`make synth SYNTH_SEED=n`
 with another synthesis seed), `make perf` runs the network measurements,
 `make test-net-long` the longer network runs, and `make model` the Murphi
-models.
+models. `make pnr`, outside CI, lays out the whole router flat on ASAP7 and
+checks it: layout to GDS with both corners timed, equivalence of the routed
+netlist to the RTL, and two gate-level runs of the synthesized netlist
+(`tools/README.rst` lists the steps).
 
 ## Measured results
 
@@ -86,6 +89,23 @@ the team simulator with fixed seeds.
 | Injection gap during an epoch change, THROTTLE_GAP 20 | 20 cycles | 20 cycles between new packets, 1 cycle between reinjected ones | `make test-net` (`epoch_throttle`) |
 | Synthesis, ASAP7 slow corner, 1.876 ns | at least 150 ps of setup slack with three seeds | worst setup slack +91.6 ps (seed 0), +103.1 ps (seed 1), +106.6 ps (seed 2), no failing path | `make synth`, `make synth SYNTH_SEED=1`, `SYNTH_SEED=2` |
 | Cells and area | | 204,614 cells (47,347 registers, 2 SRAM macros), 37,132 um2 | `make synth` |
+| Layout, ASAP7, 1.876 ns, whole router flat, after extraction | no negative setup or hold slack at the slow (WC) and fast (BC) corners, every net routed, no router DRC violation | setup +106.6 ps (WC) and +629.2 ps (BC), hold +41.8 ps (WC) and +10.3 ps (BC), no failing endpoint, 0 unrouted nets, 0 DRC violations | `make pnr` (`pnr-layout`, `pnr-report`) |
+| Layout size | | 248,649 cells without fill and tap cells (47,347 registers, 2 SRAM macros), 41,296 um2, 44% utilization, 36 minutes on six cores | `make pnr` (`pnr-layout`, `pnr-report`) |
+| Gate-level tests of the synthesized netlist | one network test with a netlist node, every control output known from the first clock in reset | `gate_network` (uniform load with a failed link on 4x4x1, node 14 as netlist, 1,936 packets delivered) and `gate_reset` pass | `make pnr` (`pnr-gate`) |
+
+The layout figures are timed after extraction of the routed wires, with
+propagated clocks. `make pnr` synthesizes again with the settings of `make
+synth`, except that every register stores the value of its source and never its
+complement, as the equivalence check needs (205,810 cells on this release). The
+worst setup paths at the slow corner are an input port into an input lane
+(`net_flit_i[132]` into `g_in[1].u_in.g_lane[0].u_lane.pending_q[1]`, +106.6
+ps) and, between registers, the allocator into an output port
+(`u_alloc.u_vc_alloc.busy_q[19]` into `g_out[5].u_out.count_q[0]`, +136.9 ps).
+The worst hold path at the fast corner runs from the local ingress into the
+registers (`u_local.u_ingress.reinject_q` into `u_regs.local_events_q[0]`,
++10.3 ps). The reset is timed for recovery and removal from clock tree
+synthesis on, once placement has buffered it. The run time was measured while
+the machine was shared.
 
 The synthesis figures use ideal clocks and wires by fan-out. The worst paths are
 the allocation loop of the design review's R6 (credits and link state, output
@@ -110,7 +130,7 @@ were not run in Verilator on this release (see the known issues).
 
 Features of the specification that are not built yet:
 
-- `make pnr`, the coverage target and the formal target. The network
+- The coverage target and the formal target. The network
   testbench builds in Verilator (`make test-net-verilator`), but that target
   was not run on this release, and its builds took 7 minutes for 4x4x1 and 21
   to 44 minutes for 4x4x4 on the previous one, which is too long for CI.
