@@ -48,7 +48,7 @@ pnr-layout:
 
 # Gate-level runs of the synthesized netlist, renamed so that it can sit beside the RTL
 # routers: reset from unknown state, and one network test with node PNR_GATE_NODE as the netlist.
-# Seed 3 fails the Y+ link of node 14, so the netlist routes by its tables and recovers.
+# Seed 3 fails the Y+ link of node 14, so the netlist routes around the fault by its tables.
 PNR_GATE_NETLIST = $(PNR_DIR)/gate/kz_router_netlist.v
 PNR_GATE_NODE ?= 14
 PNR_GATE_SEED ?= 3
@@ -79,7 +79,8 @@ pnr-gate:
 # Reads past the end of a FIFO of ten entries are x in the reference and any value in
 # the netlist, so the job takes an x of the reference as a don't-care.
 PNR_EQ_DIR = $(PNR_DIR)/eqcheck
-PNR_EQ_BUDGET ?= 3600
+PNR_EQ_BUDGET ?= 4200
+PNR_EQ_MEMORY ?= 10
 pnr_empty :=
 pnr_space := $(pnr_empty) $(pnr_empty)
 pnr_comma := ,
@@ -106,6 +107,7 @@ pnr-eqcheck:
 	   echo "hints: ['in/stages']"; \
 	   echo "threads: 2"; \
 	   echo "budget_wall_s: $(PNR_EQ_BUDGET)"; \
+	   echo "budget_rss_gb: $(PNR_EQ_MEMORY)"; \
 	   echo "report_json: 'report.json'"; \
 	   echo "log_file: 'eqcheck.log'" ) > $(PNR_EQ_DIR)/job.yaml
 	@echo "eqcheck: routed netlist against the RTL, log in $(PNR_EQ_DIR)/eqcheck.out"
