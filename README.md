@@ -92,6 +92,7 @@ the team simulator with fixed seeds.
 | Layout, ASAP7, 1.876 ns, whole router flat, after extraction | no negative setup or hold slack at the slow (WC) and fast (BC) corners, every net routed, no router DRC violation | setup +106.6 ps (WC) and +629.2 ps (BC), hold +41.8 ps (WC) and +10.3 ps (BC), no failing endpoint, 0 unrouted nets, 0 DRC violations | `make pnr` (`pnr-layout`, `pnr-report`) |
 | Layout size | | 248,649 cells without fill and tap cells (47,347 registers, 2 SRAM macros), 41,296 um2, 44% utilization, 36 minutes on six cores | `make pnr` (`pnr-layout`, `pnr-report`) |
 | Gate-level tests of the synthesized netlist | one network test with a netlist node, every control output known from the first clock in reset | `gate_network` (uniform load with a failed link on 4x4x1, node 14 as netlist, 1,936 packets delivered) and `gate_reset` pass | `make pnr` (`pnr-gate`) |
+| Equivalence of the routed netlist to the RTL, table macros compared at their pins | proved, exit 0 | equivalent (exit 0): 999 outputs and the 106 input pins of the two macros compared, 9 minutes on two threads, 6.8 GB | `make pnr` (`pnr-eqcheck`) |
 
 The layout figures are timed after extraction of the routed wires, with
 propagated clocks. `make pnr` synthesizes again with the settings of `make
@@ -104,8 +105,12 @@ ps) and, between registers, the allocator into an output port
 The worst hold path at the fast corner runs from the local ingress into the
 registers (`u_local.u_ingress.reinject_q` into `u_regs.local_events_q[0]`,
 +10.3 ps). The reset is timed for recovery and removal from clock tree
-synthesis on, once placement has buffered it. The run time was measured while
-the machine was shared.
+synthesis on, once placement has buffered it. The run times were measured while
+the machine was shared. The equivalence proof counts an unknown value of the
+RTL as a don't-care, because reads past the end of the ten-entry FIFOs are
+unknown in the RTL, so the proof says nothing of those reads. Its first run
+was stopped by the machine running out of memory, which is why the check now
+has a memory budget of its own.
 
 The synthesis figures use ideal clocks and wires by fan-out. The worst paths are
 the allocation loop of the design review's R6 (credits and link state, output
