@@ -90,9 +90,9 @@ the team simulator with fixed seeds.
 | Synthesis, ASAP7 slow corner, 1.876 ns | at least 150 ps of setup slack with three seeds | worst setup slack +91.6 ps (seed 0), +103.1 ps (seed 1), +106.6 ps (seed 2), no failing path | `make synth`, `make synth SYNTH_SEED=1`, `SYNTH_SEED=2` |
 | Cells and area | | 204,614 cells (47,347 registers, 2 SRAM macros), 37,132 um2 | `make synth` |
 | Layout, ASAP7, 1.876 ns, whole router flat, after extraction | no negative setup or hold slack at the slow (WC) and fast (BC) corners, every net routed, no router DRC violation | setup +106.6 ps (WC) and +629.2 ps (BC), hold +41.8 ps (WC) and +10.3 ps (BC), no failing endpoint, 0 unrouted nets, 0 DRC violations | `make pnr` (`pnr-layout`, `pnr-report`) |
-| Layout size | | 248,649 cells without fill and tap cells (47,347 registers, 2 SRAM macros), 41,296 um2, 44% utilization, 36 minutes on six cores | `make pnr` (`pnr-layout`, `pnr-report`) |
+| Layout size | | 248,649 cells without fill and tap cells (47,347 registers, 2 SRAM macros), 41,296 um2, 44% utilization, layout 20 minutes on six cores (36 in an earlier run with the same result), `make pnr JOBS=2` 31 minutes in all | `make pnr` (`pnr-layout`, `pnr-report`) |
 | Gate-level tests of the synthesized netlist | one network test with a netlist node, every control output known from the first clock in reset | `gate_network` (uniform load with a failed link on 4x4x1, node 14 as netlist, 1,936 packets delivered) and `gate_reset` pass | `make pnr` (`pnr-gate`) |
-| Equivalence of the routed netlist to the RTL, table macros compared at their pins | proved, exit 0 | equivalent (exit 0): 999 outputs and the 106 input pins of the two macros compared, 9 minutes on two threads, 6.8 GB | `make pnr` (`pnr-eqcheck`) |
+| Equivalence of the routed netlist to the RTL, table macros compared at their pins | proved, exit 0 | equivalent (exit 0): 999 outputs and the 106 input pins of the two macros compared, 7 minutes on two threads (9 in an earlier run), 6.7 GB | `make pnr` (`pnr-eqcheck`) |
 
 The layout figures are timed after extraction of the routed wires, with
 propagated clocks. `make pnr` synthesizes again with the settings of `make
