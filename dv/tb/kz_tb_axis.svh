@@ -8,6 +8,7 @@ class kz_tb_ingress;
   kz_tb_packet current;
   int          beat;
   bit          valid;
+  bit          own_beat;
   int          gap_percent = 10;
 
   // Ejected packets waiting to be sent again. They go ahead of new packets, and their
@@ -66,6 +67,7 @@ class kz_tb_ingress;
       if (current != null && beat > 0) current = null;
       beat = 0;
       valid = 0;
+      own_beat = 0;
       vif.ingress_req <= '0;
       return;
     end
@@ -103,12 +105,14 @@ class kz_tb_ingress;
     if (valid) return;
     // Firmware enables a router before it commits its first bank; no packet starts between.
     // A first beat that a test put on the bus itself stays there until it is taken.
+    // Our own last beat is still on the bus in the cycle it is taken, and is not one.
     if (beat == 0 && !(kz_tb_apb::committed.exists(node) && kz_tb_apb::committed[node])) begin
-      if (vif.ingress_req.tvalid === 1'b1) begin
+      if (vif.ingress_req.tvalid === 1'b1 && !own_beat) begin
         if (current == null && queue.size() > 0) current = queue.pop_front();
         valid = current != null;
         if (valid) return;
       end
+      own_beat = 0;
       vif.ingress_req <= '0;
       return;
     end
@@ -128,6 +132,7 @@ class kz_tb_ingress;
       req.tuser.first = beat == 0;
       req.tuser.reinject = current.reinject;
     end
+    own_beat = req.tvalid;
     vif.ingress_req <= req;
   endtask
 endclass
