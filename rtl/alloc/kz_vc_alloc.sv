@@ -470,4 +470,41 @@ module kz_vc_alloc
   end
 `endif
 
+  // Ownership in the one-expression form that the proofs take
+`ifdef FORMAL
+  for (genvar port = 0; port < NumPorts; port++) begin : g_formal_in
+    for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+      vc_mask_t held_vc;
+      assign held_vc = held_vc_q[port][lane];
+
+      always_comb begin
+        if (rst_ni) begin
+          f_held_vc_single : assert ((held_vc & (held_vc - 1'b1)) == '0);
+          f_held_flag : assert (held_q[port][lane] == (held_vc != '0));
+        end
+      end
+    end
+  end
+
+  for (genvar out = 0; out < NumPorts; out++) begin : g_formal_out
+    for (genvar out_lane = 0; out_lane < NumLanes; out_lane++) begin : g_lane
+      logic [NumPorts*NumLanes-1:0] holders;
+      always_comb begin
+        for (int unsigned port = 0; port < NumPorts; port++) begin
+          for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+            holders[port*NumLanes+lane] = held_vc_q[port][lane][out][out_lane];
+          end
+        end
+      end
+
+      always_comb begin
+        if (rst_ni) begin
+          f_single_owner : assert ((holders & (holders - 1'b1)) == '0);
+          f_busy_tracks_owner : assert (busy_q[out][out_lane] == (holders != '0));
+        end
+      end
+    end
+  end
+`endif
+
 endmodule
