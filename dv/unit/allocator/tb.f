@@ -6,3 +6,5 @@ ${KZ_ROOT}/rtl/alloc/kz_vc_alloc.sv
 ${KZ_ROOT}/rtl/alloc/kz_sw_alloc.sv
 ${KZ_ROOT}/rtl/alloc/kz_allocator.sv
 ${KZ_ROOT}/dv/unit/allocator/tb_allocator.sv
+${KZ_ROOT}/formal/allocator/kz_allocator_checker.sv
+${KZ_ROOT}/formal/allocator/kz_allocator_bind.sv

@@ -6,3 +6,5 @@ ${KZ_ROOT}/rtl/input/kz_input_lane.sv
 ${KZ_ROOT}/rtl/input/kz_input_port.sv
 ${KZ_ROOT}/dv/unit/input_port/tb_input_port_env.sv
 ${KZ_ROOT}/dv/unit/input_port/tb_input_port.sv
+${KZ_ROOT}/formal/input_lane/kz_input_lane_checker.sv
+${KZ_ROOT}/formal/input_lane/kz_input_lane_bind.sv
