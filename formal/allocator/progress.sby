@@ -1,0 +1,20 @@
+# prove: allocator progress, a waiting head with one live target holding a credit is granted within 64 cycles (assumptions in the harness)
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL kz_pkg.sv kz_rr_arbiter.sv kz_deadlock_detector.sv kz_vc_alloc.sv kz_sw_alloc.sv kz_allocator.sv kz_allocator_harness.sv --top kz_allocator_harness -G CheckOwner=0 -G ProgressBound=64
+chformal -assert -remove kz_vc_alloc
+prep -top kz_allocator_harness
+
+[files]
+${KZ_ROOT}/rtl/pkg/kz_pkg.sv
+${KZ_ROOT}/rtl/common/kz_rr_arbiter.sv
+${KZ_ROOT}/rtl/alloc/kz_deadlock_detector.sv
+${KZ_ROOT}/rtl/alloc/kz_vc_alloc.sv
+${KZ_ROOT}/rtl/alloc/kz_sw_alloc.sv
+${KZ_ROOT}/rtl/alloc/kz_allocator.sv
+${KZ_ROOT}/formal/allocator/kz_allocator_harness.sv
