@@ -200,65 +200,78 @@ module kz_allocator_harness
     end
   end
 
-  // Progress of one waiting head. It is shown without a break, has exactly one
-  // candidate output, which stays live with a credit on its lane, and its port
-  // offers nothing else. Every other open packet shows its next flit in every
-  // cycle, and no head is released by the deadlock detector.
-  logic                  watch_valid;
-  kz_vc_front_t          watch_front;
+  // Progress of one waiting head, counted while it is shown without a break
+  // and unchanged, has exactly one candidate output, which is live with a
+  // credit on its lane, while its port offers nothing else and every open
+  // packet shows its next flit. The deadlock detector is off, so no head is
+  // released.
+  logic                  waiting;
+  logic                  all_open_shown;
+  logic                  others_idle;
+  logic                  target_ready;
   logic [WaitWidth-1:0]  wait_q;
+  kz_vc_front_t          watch_front;
+  kz_vc_front_t          watch_front_q;
+  port_mask_t            target;
+  lane_e                 target_lane;
 
   assign watch_front = front_i[watch_port_i][watch_lane_i];
-  assign watch_valid = watch_front.valid && watch_front.head && watch_front.routed;
+  assign target = watch_front.route.to_local ? port_mask_t'(1) : watch_front.route.ports;
+  assign target_lane = (watch_lane_i == LaneAdaptive && watch_front.route.lane == LaneEscape) ?
+      LaneEscape : watch_lane_i;
+
+  always_comb begin
+    all_open_shown = 1'b1;
+    others_idle = 1'b1;
+    target_ready = 1'b0;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+        if (open_q[port][lane] && !front_i[port][lane].valid) begin
+          all_open_shown = 1'b0;
+        end
+      end
+    end
+    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      if (lane_e'(lane) != watch_lane_i && front_i[watch_port_i][lane].valid) begin
+        others_idle = 1'b0;
+      end
+    end
+    for (int unsigned out = 0; out < NumPorts; out++) begin
+      if (target[out] && out_live_i[out] && credit[out].count[target_lane] != '0) begin
+        target_ready = 1'b1;
+      end
+    end
+  end
+
+  assign waiting = watch_front.valid && watch_front.head && watch_front.routed &&
+      target != '0 && (target & (target - 1'b1)) == '0 && target_ready && others_idle &&
+      all_open_shown && (wait_q == '0 || watch_front == watch_front_q) &&
+      grant[watch_port_i] == '0;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || grant[watch_port_i] != '0 || !watch_valid) begin
+    if (!rst_ni || !waiting) begin
       wait_q <= '0;
     end else if (wait_q != '1) begin
       wait_q <= wait_q + 1'b1;
     end
+    watch_front_q <= watch_front;
   end
 
   if (CheckProgress) begin : g_progress
     port_index_t watch_port_q;
     lane_e       watch_lane_q;
-    kz_vc_front_t watch_front_q;
-    lane_e       target_lane;
-    port_mask_t  target;
 
     always_ff @(posedge clk_i) begin
-      watch_port_q  <= watch_port_i;
-      watch_lane_q  <= watch_lane_i;
-      watch_front_q <= watch_front;
+      watch_port_q <= watch_port_i;
+      watch_lane_q <= watch_lane_i;
     end
-
-    assign target = watch_front.route.to_local ? port_mask_t'(1) : watch_front.route.ports;
-    assign target_lane = (watch_lane_i == LaneAdaptive && watch_front.route.lane == LaneEscape) ?
-        LaneEscape : watch_lane_i;
 
     always_comb begin
       if (rst_ni) begin
         assume (threshold_i == '0);
         assume (watch_lane_i != lane_e'(2'd3));
         assume (32'(watch_port_i) < NumPorts);
-        if (started_q) begin
-          assume (watch_port_i == watch_port_q && watch_lane_i == watch_lane_q);
-        end
-        assume (watch_valid);
-        assume (wait_q == '0 || watch_front == watch_front_q);
-        assume (target != '0 && (target & (target - 1'b1)) == '0);
-        assume ((target & out_live_i) == target);
-        for (int unsigned out = 0; out < NumPorts; out++) begin
-          assume (!target[out] || credit[out].count[target_lane] != '0);
-        end
-        for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-          assume (lane_e'(lane) == watch_lane_i || !front_i[watch_port_i][lane].valid);
-        end
-        for (int unsigned port = 0; port < NumPorts; port++) begin
-          for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-            assume (!open_q[port][lane] || front_i[port][lane].valid);
-          end
-        end
+        assume (watch_port_i == watch_port_q && watch_lane_i == watch_lane_q);
         a_progress : assert (32'(wait_q) < ProgressBound);
       end
     end

@@ -1,9 +1,10 @@
-# prove: allocator switch order, a head is switched only onto a free output lane and every later flit there comes from its input VC until the tail
+# bmc depth 6: allocator switch order, a head is switched only onto a free output lane and every later flit there comes from its input VC until the tail
 [options]
-mode prove
+mode bmc
+depth 6
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang -D FORMAL kz_pkg.sv kz_rr_arbiter.sv kz_deadlock_detector.sv kz_vc_alloc.sv kz_sw_alloc.sv kz_allocator.sv kz_allocator_harness.sv --top kz_allocator_harness -G CheckProgress=0

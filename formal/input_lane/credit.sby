@@ -1,4 +1,4 @@
-# prove: input lane credits never exceed the free slots and come back one cycle after a slot frees (depth 4)
+# prove: input lane credits never exceed the free slots, a freed slot is credited in the next cycle, and a poisoned tail without a slot returns none (lane depth 4)
 [options]
 mode prove
 

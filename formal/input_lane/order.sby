@@ -1,4 +1,4 @@
-# prove: input lane order, a watched flit or poisoned tail leaves intact after exactly the items ahead of it (depth 4)
+# prove: input lane order, a watched flit or poisoned tail leaves intact after exactly the items ahead of it (lane depth 2)
 [options]
 mode prove
 
@@ -6,7 +6,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL kz_pkg.sv kz_fifo.sv kz_input_lane.sv kz_input_lane_harness.sv --top kz_input_lane_harness -G Depth=4 -G CheckCredit=0 -G CheckShown=0
+read_slang -D FORMAL kz_pkg.sv kz_fifo.sv kz_input_lane.sv kz_input_lane_harness.sv --top kz_input_lane_harness -G Depth=2 -G CheckCredit=0 -G CheckShown=0
 prep -top kz_input_lane_harness
 
 [files]

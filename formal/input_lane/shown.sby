@@ -1,4 +1,4 @@
-# prove: input lane shows a flit only while it owes one, always shows an owed flit, pops exactly the granted ones (depth 4)
+# prove: input lane shows a flit only while it owes one, always shows an owed flit, pops exactly the granted ones (lane depth 4)
 [options]
 mode prove
 

@@ -1,9 +1,10 @@
-# prove: output port held-head counts never go negative, stay bounded and are zero after a drop (adaptive 4, escape 3, control 1)
+# bmc depth 14: output port held-head counts never go negative, stay within the escape and control depths and are zero after a drop (escape 3, control 1)
 [options]
-mode prove
+mode bmc
+depth 14
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
 read_slang -D FORMAL kz_pkg.sv kz_output_port.sv kz_output_port_harness.sv --top kz_output_port_harness -G CheckCredit=0

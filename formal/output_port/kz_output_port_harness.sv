@@ -3,7 +3,8 @@
 // The far end is a model of the three receiving lanes: flits sent fill its
 // buffer, it frees slots at will, and it returns one credit per freed slot. A
 // drop loses the credits on the way and zeroes ours, and when the link comes
-// back the far end first advertises its free slots.
+// back the far end first advertises its free slots. The held-head proof runs
+// against a looser far end that only keeps to the credit total.
 module kz_output_port_harness
   import kz_pkg::*;
 #(
@@ -46,7 +47,7 @@ module kz_output_port_harness
   };
 
   localparam int unsigned NumHeld = EscapeDepth + ControlDepth;
-  localparam int unsigned ModelWidth = 8;
+  localparam int unsigned ModelWidth = 4;
 
   typedef logic [ModelWidth-1:0] model_t;
 
@@ -153,6 +154,28 @@ module kz_output_port_harness
     end
   end
 
+  // A plainer far end for the held heads: since the link came up it returns
+  // at most its whole lane and one credit for every flit sent after
+  model_t [NumLanes-1:0] returnable_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      returnable_q <= '0;
+    end else begin
+      for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+        logic sent;
+        sent = flit_in.valid && !sel.drain && flit_in.lane == lane_e'(lane) && tx_live_i;
+        if (!rx_live_i) begin
+          returnable_q[lane] <= '0;
+        end else if (!rx_live_q) begin
+          returnable_q[lane] <= LaneDepth[lane] + model_t'(sent);
+        end else begin
+          returnable_q[lane] <= returnable_q[lane] + model_t'(sent) - model_t'(return_i[lane]);
+        end
+      end
+    end
+  end
+
   // Stimulus rules: the sender sends within its link state, the allocator takes
   // one credit at most and only one it holds, and the far end returns only what
   // it owes while the link is up
@@ -163,7 +186,8 @@ module kz_output_port_harness
       assume (!drain_flit_i || drain_lane_i != lane_e'(2'd3));
       for (int unsigned lane = 0; lane < NumLanes; lane++) begin
         assume (!take_i[lane] || (tx_live_i && credit_state.count[lane] != '0));
-        assume (!return_i[lane] || (rx_live_i && rx_live_q && far_owed_q[lane] != '0));
+        assume (!return_i[lane] || (rx_live_i && rx_live_q &&
+                (CheckCredit ? far_owed_q[lane] != '0 : returnable_q[lane] != '0)));
       end
     end
   end

@@ -1,0 +1,16 @@
+# prove: control lane credits never exceed its one slot, a freed slot is credited in the next cycle, and a poisoned tail without a slot returns none (lane depth 1)
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL kz_pkg.sv kz_fifo.sv kz_input_lane.sv kz_input_lane_harness.sv --top kz_input_lane_harness -G Depth=1 -G CheckOrder=0 -G CheckShown=0
+prep -top kz_input_lane_harness
+
+[files]
+${KZ_ROOT}/rtl/pkg/kz_pkg.sv
+${KZ_ROOT}/rtl/common/kz_fifo.sv
+${KZ_ROOT}/rtl/input/kz_input_lane.sv
+${KZ_ROOT}/formal/input_lane/kz_input_lane_harness.sv
