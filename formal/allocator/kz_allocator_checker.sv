@@ -7,7 +7,7 @@
 module kz_allocator_checker
   import kz_pkg::*;
 #(
-  parameter int unsigned ProgressBound = 64
+  parameter int unsigned ProgressBound = 16
 ) (
   input logic                                               clk_i,
   input logic                                               rst_ni,
@@ -101,8 +101,8 @@ module kz_allocator_checker
   end
 
   // Progress under the proof's conditions: one live target with a credit on
-  // its lane, nothing else offered by the port, no open packet without a flit
-  // shown, and the same head shown as in the cycle before
+  // its lane, nothing else offered by the port, no packet open anywhere, and
+  // the same head shown as in the cycle before
   logic         all_open_shown;
   kz_vc_front_t [NumPorts-1:0][NumLanes-1:0] front_q;
 
@@ -149,7 +149,7 @@ module kz_allocator_checker
       end
 
       assign waiting = front.valid && front.head && front.routed && $onehot(target) &&
-          target_ready && all_open_shown && front == front_q[port][lane] &&
+          target_ready && all_open_shown && open_q == '0 && front == front_q[port][lane] &&
           (grant_o[port] | front_valid_others(front_i[port], lane)) == '0 &&
           !recover_o[port][lane] && !reroute_o[port][lane] && !timeout_o[port][lane];
 

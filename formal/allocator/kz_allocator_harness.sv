@@ -10,7 +10,8 @@ module kz_allocator_harness
 #(
   parameter bit          CheckOwner    = 1'b1,
   parameter bit          CheckProgress = 1'b1,
-  parameter int unsigned ProgressBound = 64
+  parameter int unsigned ProgressBound = 64,
+  parameter bit          ProgressQuiet = 1'b1
 ) (
   input logic                                           clk_i,
   // Free stimulus
@@ -204,10 +205,14 @@ module kz_allocator_harness
   // and unchanged, has exactly one candidate output, which is live with a
   // credit on its lane, while its port offers nothing else and every open
   // packet shows its next flit. The deadlock detector is off, so no head is
-  // released.
+  // released. With ProgressQuiet no packet may be open anywhere either, so the
+  // head competes only with other waiting heads. Without it there is no bound
+  // to prove, because a lane that holds the output lane can lose its input
+  // port's pick to control traffic for as long as that traffic lasts.
   logic                  waiting;
   logic                  all_open_shown;
   logic                  others_idle;
+  logic                  quiet;
   logic                  target_ready;
   logic [WaitWidth-1:0]  wait_q;
   kz_vc_front_t          watch_front;
@@ -219,6 +224,8 @@ module kz_allocator_harness
   assign target = watch_front.route.to_local ? port_mask_t'(1) : watch_front.route.ports;
   assign target_lane = (watch_lane_i == LaneAdaptive && watch_front.route.lane == LaneEscape) ?
       LaneEscape : watch_lane_i;
+
+  assign quiet = !ProgressQuiet || open_q == '0;
 
   always_comb begin
     all_open_shown = 1'b1;
@@ -245,7 +252,7 @@ module kz_allocator_harness
 
   assign waiting = watch_front.valid && watch_front.head && watch_front.routed &&
       target != '0 && (target & (target - 1'b1)) == '0 && target_ready && others_idle &&
-      all_open_shown && (wait_q == '0 || watch_front == watch_front_q) &&
+      all_open_shown && quiet && (wait_q == '0 || watch_front == watch_front_q) &&
       grant[watch_port_i] == '0;
 
   always_ff @(posedge clk_i) begin

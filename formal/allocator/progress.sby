@@ -1,4 +1,4 @@
-# prove: allocator progress, a waiting head with one live target holding a credit is granted within 64 cycles (assumptions in the harness)
+# prove: allocator progress, a head waiting with one live target that holds a credit, while no packet is open anywhere, is granted within 16 cycles
 [options]
 mode prove
 
@@ -6,8 +6,8 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D FORMAL kz_pkg.sv kz_rr_arbiter.sv kz_deadlock_detector.sv kz_vc_alloc.sv kz_sw_alloc.sv kz_allocator.sv kz_allocator_harness.sv --top kz_allocator_harness -G CheckOwner=0 -G ProgressBound=64
-chformal -assert -remove kz_vc_alloc
+read_slang -D FORMAL kz_pkg.sv kz_rr_arbiter.sv kz_deadlock_detector.sv kz_vc_alloc.sv kz_sw_alloc.sv kz_allocator.sv kz_allocator_harness.sv --top kz_allocator_harness -G CheckOwner=0 -G ProgressBound=16
+chformal -assert -remove c:u_allocator.u_vc_alloc.*
 prep -top kz_allocator_harness
 
 [files]

@@ -8,7 +8,7 @@ abc bmc3
 
 [script]
 read_slang -D FORMAL kz_pkg.sv kz_rr_arbiter.sv kz_deadlock_detector.sv kz_vc_alloc.sv kz_sw_alloc.sv kz_allocator.sv kz_allocator_harness.sv --top kz_allocator_harness -G CheckProgress=0
-chformal -assert -remove kz_vc_alloc
+chformal -assert -remove c:u_allocator.u_vc_alloc.*
 prep -top kz_allocator_harness
 
 [files]

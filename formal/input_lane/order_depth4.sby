@@ -1,7 +1,7 @@
-# bmc depth 14: input lane order at lane depth 4, a watched flit or poisoned tail leaves intact after exactly the items ahead of it
+# bmc depth 15: input lane order at lane depth 4, a watched flit or poisoned tail leaves intact after exactly the items ahead of it
 [options]
 mode bmc
-depth 14
+depth 15
 
 [engines]
 smtbmc yices
