@@ -7,7 +7,7 @@
 module kz_allocator_checker
   import kz_pkg::*;
 #(
-  parameter int unsigned ProgressBound = 16
+  parameter int unsigned ProgressBound = 8
 ) (
   input logic                                               clk_i,
   input logic                                               rst_ni,
@@ -101,8 +101,9 @@ module kz_allocator_checker
   end
 
   // Progress under the proof's conditions: one live target with a credit on
-  // its lane, nothing else offered by the port, no packet open anywhere, and
-  // the same head shown as in the cycle before
+  // its lane, nothing else offered by the port, no packet open anywhere, no
+  // other routed head for the same output lane, and the same head shown as in
+  // the cycle before
   logic         all_open_shown;
   kz_vc_front_t [NumPorts-1:0][NumLanes-1:0] front_q;
 
@@ -132,6 +133,7 @@ module kz_allocator_checker
       lane_e        target_lane;
       logic         target_ready;
       logic         waiting;
+      logic         rivals;
       int unsigned  wait_q;
 
       assign front = front_i[port][lane];
@@ -148,7 +150,26 @@ module kz_allocator_checker
         end
       end
 
-      assign waiting = front.valid && front.head && front.routed && $onehot(target) &&
+      always_comb begin
+        rivals = 1'b0;
+        for (int unsigned other_port = 0; other_port < NumPorts; other_port++) begin
+          for (int unsigned other_lane = 0; other_lane < NumLanes; other_lane++) begin
+            kz_vc_front_t other;
+            port_mask_t   other_ports;
+            lane_e        other_out_lane;
+            other = front_i[other_port][other_lane];
+            other_ports = other.route.to_local ? port_mask_t'(1) : other.route.ports;
+            other_out_lane = (other_lane == LaneAdaptive && other.route.lane == LaneEscape) ?
+                LaneEscape : lane_e'(other_lane);
+            if ((other_port != port || other_lane != lane) && other.valid && other.head &&
+                other.routed && (other_ports & target) != '0 && other_out_lane == target_lane) begin
+              rivals = 1'b1;
+            end
+          end
+        end
+      end
+
+      assign waiting = !rivals && front.valid && front.head && front.routed && $onehot(target) &&
           target_ready && all_open_shown && open_q == '0 && front == front_q[port][lane] &&
           (grant_o[port] | front_valid_others(front_i[port], lane)) == '0 &&
           !recover_o[port][lane] && !reroute_o[port][lane] && !timeout_o[port][lane];

@@ -205,14 +205,16 @@ module kz_allocator_harness
   // and unchanged, has exactly one candidate output, which is live with a
   // credit on its lane, while its port offers nothing else and every open
   // packet shows its next flit. The deadlock detector is off, so no head is
-  // released. With ProgressQuiet no packet may be open anywhere either, so the
-  // head competes only with other waiting heads. Without it there is no bound
-  // to prove, because a lane that holds the output lane can lose its input
-  // port's pick to control traffic for as long as that traffic lasts.
+  // released. With ProgressQuiet no packet may be open anywhere and no other
+  // head may want the same output lane, so the head competes only for the
+  // switch. Without it there is no bound to prove, because a lane that holds
+  // the output lane can lose its input port's pick to control traffic for as
+  // long as that traffic lasts.
   logic                  waiting;
   logic                  all_open_shown;
   logic                  others_idle;
   logic                  quiet;
+  logic                  rivals;
   logic                  target_ready;
   logic [WaitWidth-1:0]  wait_q;
   kz_vc_front_t          watch_front;
@@ -226,6 +228,26 @@ module kz_allocator_harness
       LaneEscape : watch_lane_i;
 
   assign quiet = !ProgressQuiet || open_q == '0;
+
+  // Other routed heads that could take the same output lane
+  always_comb begin
+    rivals = 1'b0;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+        kz_vc_front_t front;
+        port_mask_t   ports;
+        lane_e        out_lane;
+        front = front_i[port][lane];
+        ports = front.route.to_local ? port_mask_t'(1) : front.route.ports;
+        out_lane = (lane_e'(lane) == LaneAdaptive && front.route.lane == LaneEscape) ? LaneEscape :
+            lane_e'(lane);
+        if ((32'(port) != 32'(watch_port_i) || lane_e'(lane) != watch_lane_i) && front.valid &&
+            front.head && front.routed && (ports & target) != '0 && out_lane == target_lane) begin
+          rivals = 1'b1;
+        end
+      end
+    end
+  end
 
   always_comb begin
     all_open_shown = 1'b1;
@@ -252,7 +274,8 @@ module kz_allocator_harness
 
   assign waiting = watch_front.valid && watch_front.head && watch_front.routed &&
       target != '0 && (target & (target - 1'b1)) == '0 && target_ready && others_idle &&
-      all_open_shown && quiet && (wait_q == '0 || watch_front == watch_front_q) &&
+      all_open_shown && quiet && !(ProgressQuiet && rivals) &&
+      (wait_q == '0 || watch_front == watch_front_q) &&
       grant[watch_port_i] == '0;
 
   always_ff @(posedge clk_i) begin

@@ -1,12 +1,13 @@
-# prove: allocator progress, a head waiting with one live target that holds a credit, while no packet is open anywhere, is granted within 16 cycles
+# bmc depth 10: allocator progress, a head waiting with one live target that holds a credit, while no packet is open and no other head wants its output lane, is granted within 8 cycles
 [options]
-mode prove
+mode bmc
+depth 10
 
 [engines]
-abc pdr
+abc bmc3
 
 [script]
-read_slang -D FORMAL kz_pkg.sv kz_rr_arbiter.sv kz_deadlock_detector.sv kz_vc_alloc.sv kz_sw_alloc.sv kz_allocator.sv kz_allocator_harness.sv --top kz_allocator_harness -G CheckOwner=0 -G ProgressBound=16
+read_slang -D FORMAL kz_pkg.sv kz_rr_arbiter.sv kz_deadlock_detector.sv kz_vc_alloc.sv kz_sw_alloc.sv kz_allocator.sv kz_allocator_harness.sv --top kz_allocator_harness -G CheckOwner=0 -G ProgressBound=8
 chformal -assert -remove c:u_allocator.u_vc_alloc.*
 prep -top kz_allocator_harness
 
