@@ -210,84 +210,84 @@ module kz_allocator_harness
   // switch. Without it there is no bound to prove, because a lane that holds
   // the output lane can lose its input port's pick to control traffic for as
   // long as that traffic lasts.
-  logic                  waiting;
-  logic                  all_open_shown;
-  logic                  others_idle;
-  logic                  quiet;
-  logic                  rivals;
-  logic                  target_ready;
-  logic [WaitWidth-1:0]  wait_q;
-  kz_vc_front_t          watch_front;
-  kz_vc_front_t          watch_front_q;
-  port_mask_t            target;
-  lane_e                 target_lane;
-
-  assign watch_front = front_i[watch_port_i][watch_lane_i];
-  assign target = watch_front.route.to_local ? port_mask_t'(1) : watch_front.route.ports;
-  assign target_lane = (watch_lane_i == LaneAdaptive && watch_front.route.lane == LaneEscape) ?
-      LaneEscape : watch_lane_i;
-
-  assign quiet = !ProgressQuiet || open_q == '0;
-
-  // Other routed heads that could take the same output lane
-  always_comb begin
-    rivals = 1'b0;
-    for (int unsigned port = 0; port < NumPorts; port++) begin
-      for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-        kz_vc_front_t front;
-        port_mask_t   ports;
-        lane_e        out_lane;
-        front = front_i[port][lane];
-        ports = front.route.to_local ? port_mask_t'(1) : front.route.ports;
-        out_lane = (lane_e'(lane) == LaneAdaptive && front.route.lane == LaneEscape) ? LaneEscape :
-            lane_e'(lane);
-        if ((32'(port) != 32'(watch_port_i) || lane_e'(lane) != watch_lane_i) && front.valid &&
-            front.head && front.routed && (ports & target) != '0 && out_lane == target_lane) begin
-          rivals = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    all_open_shown = 1'b1;
-    others_idle = 1'b1;
-    target_ready = 1'b0;
-    for (int unsigned port = 0; port < NumPorts; port++) begin
-      for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-        if (open_q[port][lane] && !front_i[port][lane].valid) begin
-          all_open_shown = 1'b0;
-        end
-      end
-    end
-    for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-      if (lane_e'(lane) != watch_lane_i && front_i[watch_port_i][lane].valid) begin
-        others_idle = 1'b0;
-      end
-    end
-    for (int unsigned out = 0; out < NumPorts; out++) begin
-      if (target[out] && out_live_i[out] && credit[out].count[target_lane] != '0) begin
-        target_ready = 1'b1;
-      end
-    end
-  end
-
-  assign waiting = watch_front.valid && watch_front.head && watch_front.routed &&
-      target != '0 && (target & (target - 1'b1)) == '0 && target_ready && others_idle &&
-      all_open_shown && quiet && !(ProgressQuiet && rivals) &&
-      (wait_q == '0 || watch_front == watch_front_q) &&
-      grant[watch_port_i] == '0;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || !waiting) begin
-      wait_q <= '0;
-    end else if (wait_q != '1) begin
-      wait_q <= wait_q + 1'b1;
-    end
-    watch_front_q <= watch_front;
-  end
-
   if (CheckProgress) begin : g_progress
+    logic                  waiting;
+    logic                  all_open_shown;
+    logic                  others_idle;
+    logic                  quiet;
+    logic                  rivals;
+    logic                  target_ready;
+    logic [WaitWidth-1:0]  wait_q;
+    kz_vc_front_t          watch_front;
+    kz_vc_front_t          watch_front_q;
+    port_mask_t            target;
+    lane_e                 target_lane;
+
+    assign watch_front = front_i[watch_port_i][watch_lane_i];
+    assign target = watch_front.route.to_local ? port_mask_t'(1) : watch_front.route.ports;
+    assign target_lane = (watch_lane_i == LaneAdaptive && watch_front.route.lane == LaneEscape) ?
+        LaneEscape : watch_lane_i;
+
+    assign quiet = !ProgressQuiet || open_q == '0;
+
+    // Other routed heads that could take the same output lane
+    always_comb begin
+      rivals = 1'b0;
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+          kz_vc_front_t front;
+          port_mask_t   ports;
+          lane_e        out_lane;
+          front = front_i[port][lane];
+          ports = front.route.to_local ? port_mask_t'(1) : front.route.ports;
+          out_lane = (lane_e'(lane) == LaneAdaptive && front.route.lane == LaneEscape) ? LaneEscape :
+              lane_e'(lane);
+          if ((32'(port) != 32'(watch_port_i) || lane_e'(lane) != watch_lane_i) && front.valid &&
+              front.head && front.routed && (ports & target) != '0 && out_lane == target_lane) begin
+            rivals = 1'b1;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      all_open_shown = 1'b1;
+      others_idle = 1'b1;
+      target_ready = 1'b0;
+      for (int unsigned port = 0; port < NumPorts; port++) begin
+        for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+          if (open_q[port][lane] && !front_i[port][lane].valid) begin
+            all_open_shown = 1'b0;
+          end
+        end
+      end
+      for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+        if (lane_e'(lane) != watch_lane_i && front_i[watch_port_i][lane].valid) begin
+          others_idle = 1'b0;
+        end
+      end
+      for (int unsigned out = 0; out < NumPorts; out++) begin
+        if (target[out] && out_live_i[out] && credit[out].count[target_lane] != '0) begin
+          target_ready = 1'b1;
+        end
+      end
+    end
+
+    assign waiting = watch_front.valid && watch_front.head && watch_front.routed &&
+        target != '0 && (target & (target - 1'b1)) == '0 && target_ready && others_idle &&
+        all_open_shown && quiet && !(ProgressQuiet && rivals) &&
+        (wait_q == '0 || watch_front == watch_front_q) &&
+        grant[watch_port_i] == '0;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || !waiting) begin
+        wait_q <= '0;
+      end else if (wait_q != '1) begin
+        wait_q <= wait_q + 1'b1;
+      end
+      watch_front_q <= watch_front;
+    end
+
     port_index_t watch_port_q;
     lane_e       watch_lane_q;
 

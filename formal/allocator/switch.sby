@@ -1,7 +1,7 @@
-# bmc depth 6: allocator switch order, a head is switched only onto a free output lane and every later flit there comes from its input VC until the tail
+# bmc depth 7: allocator switch order, a head is switched only onto a free output lane and every later flit there comes from its input VC until the tail
 [options]
 mode bmc
-depth 6
+depth 7
 
 [engines]
 abc bmc3

@@ -183,9 +183,7 @@ module kz_input_lane_harness
   logic        synth_add;
   item_count_t items_granted;
   item_count_t open_after_grant;
-  logic        grant_synth;
 
-  assign grant_synth = grant_i && synth_first_q;
   assign items_granted = items_q - item_count_t'(grant_i);
   assign open_after_grant = (grant_i && open_items_q == items_q) ? open_items_q - 1'b1 :
       open_items_q;
