@@ -94,6 +94,22 @@ module kz_allocator_harness
     end
   end
 
+  // A routed head stays as it is until it is granted or released, as a lane
+  // front does
+  kz_vc_front_t [NumPorts-1:0][NumLanes-1:0] front_q;
+  logic         [NumPorts-1:0][NumLanes-1:0] head_stays_q;
+
+  always_ff @(posedge clk_i) begin
+    front_q <= front_i;
+    for (int unsigned port = 0; port < NumPorts; port++) begin
+      for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+        head_stays_q[port][lane] <= rst_ni && front_i[port][lane].valid &&
+            front_i[port][lane].head && front_i[port][lane].routed && !grant[port][lane] &&
+            !recover[port][lane] && !reroute[port][lane] && !timeout[port][lane];
+      end
+    end
+  end
+
   // Stimulus rules
   always_comb begin
     if (rst_ni) begin
@@ -108,6 +124,7 @@ module kz_allocator_harness
         for (int unsigned lane = 0; lane < NumLanes; lane++) begin
           kz_vc_front_t front;
           front = front_i[port][lane];
+          assume (!head_stays_q[port][lane] || front == front_q[port][lane]);
           if (front.valid) begin
             assume (front.head == !open_q[port][lane]);
             assume (!front.head || !front.routed ||

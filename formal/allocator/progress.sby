@@ -1,7 +1,7 @@
-# bmc depth 11: allocator progress, a head waiting with one live target that holds a credit, while no packet is open and no other head wants its output lane, is granted within 8 cycles
+# bmc depth 12: allocator progress, a head waiting with one live target that holds a credit, while no packet is open and no other head wants its output lane, is granted within 8 cycles
 [options]
 mode bmc
-depth 11
+depth 12
 
 [engines]
 abc bmc3
