@@ -5,4 +5,5 @@ ${KZ_ROOT}/dv/tb/kz_tb_net_if.sv
 ${KZ_ROOT}/dv/tb/kz_tb_pkg.sv
 ${KZ_ROOT}/dv/tb/kz_tb_channel.sv
 ${KZ_ROOT}/dv/tb/kz_tb_link.sv
+${KZ_ROOT}/dv/tb/kz_tb_router.sv
 ${KZ_ROOT}/dv/tb/tb_network.sv

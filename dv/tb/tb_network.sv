@@ -10,6 +10,11 @@
 `define KZ_TB_KZ 1
 `endif
 
+// The router of each node, a prebuilt library in the Verilator build
+`ifndef KZ_TB_ROUTER
+`define KZ_TB_ROUTER kz_tb_router
+`endif
+
 module tb_network;
   import kz_pkg::*;
 
@@ -74,7 +79,7 @@ module tb_network;
       assign net_if.link_up[n*NumNetPorts+p] = end_link_up[n*NumNetPorts+p];
     end
 
-    kz_router u_router (
+    `KZ_TB_ROUTER u_router (
       .clk_i        (clk),
       .rst_ni       (node_if.rst_n),
       .net_flit_i   (flit_in),
