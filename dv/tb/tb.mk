@@ -99,24 +99,54 @@ $(NET_RESULTS): $(BUILD_DIR)/results/net_%.result: FORCE
 	    echo "PASS net_$*" > $@; else echo "FAIL net_$*" > $@; fi
 	@cat $@
 
-# Verilator: one binary per build, run for every test of that build
+# Verilator: the router is built once per router build as a library that every node links,
+# and each network size links one testbench binary that runs every test of that size. Both
+# count line and branch coverage for make coverage.
 VERILATOR ?= verilator
-NET_VL_FLAGS := --binary --timing --assert --timescale 1ns/1ps -j $(JOBS) --top-module tb_network
-NET_VL_FLAGS_randinit := --x-initial unique
+NET_VL_OPT := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+NET_VL_COMMON := --timing --assert -Wno-fatal --coverage-line --coverage-user --x-initial unique
+NET_VL_LIB_FLAGS := --cc $(NET_VL_COMMON) --x-assign unique --lib-create kz_tb_router_lib \
+  --top-module kz_tb_router
+NET_VL_FLAGS := --cc --exe $(NET_VL_COMMON) --timescale 1ns/1ps --top-module tb_network \
+  +define+KZ_TB_ROUTER=kz_tb_router_lib $(KZ_ROOT)/dv/cov/kz_tb_main.cpp
 NET_VL_RUN_randinit = +verilator+rand+reset+2
 
-$(NET_DIR)/vl_%/Vtb_network: $(NET_SOURCES)
+# Router build of each network build, and builds that share a binary
+NET_VL_ROUTER_2d := full
+NET_VL_ROUTER_3d := full
+NET_VL_ROUTER_single := full
+NET_VL_ROUTER_nodetour := nodetour
+NET_VL_ROUTER_norelay := norelay
+NET_VL_ROUTER_randinit := full
+NET_VL_SHARE_randinit := 2d
+net_vl_binary = $(NET_DIR)/vl_$(or $(NET_VL_SHARE_$(1)),$(1))/Vtb_network
+net_vl_library = $(NET_DIR)/vl_router_$(NET_VL_ROUTER_$(1))/libkz_tb_router_lib.a
+
+NET_VL_RTL := $(wildcard $(KZ_ROOT)/rtl/*/*.sv $(KZ_ROOT)/rtl/*.f) $(KZ_ROOT)/dv/tb/kz_tb_router.sv
+
+# The sub-make joins this make's job slots, so -j bounds every build together
+$(NET_DIR)/vl_router_%/libkz_tb_router_lib.a: $(NET_VL_RTL)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(NET_VL_FLAGS) $(NET_VL_FLAGS_$*) $(NET_DEFINES_$*) -f $(NET_TB_F) \
-	  -Mdir $(dir $@) > $(NET_DIR)/vl_$*.log 2>&1 || (tail -30 $(NET_DIR)/vl_$*.log; exit 1)
+	$(VERILATOR) $(NET_VL_LIB_FLAGS) $(DEFINES_$*) -f $(RTL_F) $(KZ_ROOT)/dv/tb/kz_tb_router.sv \
+	  -Mdir $(dir $@) > $(NET_DIR)/vl_router_$*.log 2>&1 || (tail -30 $(NET_DIR)/vl_router_$*.log; exit 1)
+	$(MAKE) -s -C $(dir $@) -f Vkz_tb_router.mk $(NET_VL_OPT) libkz_tb_router_lib.a \
+	  >> $(NET_DIR)/vl_router_$*.log 2>&1 || (tail -30 $(NET_DIR)/vl_router_$*.log; exit 1)
 
 .SECONDEXPANSION:
+$(NET_DIR)/vl_%/Vtb_network: $$(call net_vl_library,$$*) $(NET_SOURCES) $(KZ_ROOT)/dv/cov/kz_tb_main.cpp
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(NET_VL_FLAGS) $(NET_DEFINES_$*) -f $(NET_TB_F) $(dir $<)kz_tb_router_lib.sv $< \
+	  -Mdir $(dir $@) > $(NET_DIR)/vl_$*.log 2>&1 || (tail -30 $(NET_DIR)/vl_$*.log; exit 1)
+	$(MAKE) -s -C $(dir $@) -f Vtb_network.mk $(NET_VL_OPT) \
+	  >> $(NET_DIR)/vl_$*.log 2>&1 || (tail -30 $(NET_DIR)/vl_$*.log; exit 1)
+
 NET_VL_RESULTS := $(foreach t,$(NET_TESTS),$(BUILD_DIR)/results/net_vl_$(t).result)
 test-net-verilator: $(NET_VL_RESULTS)
 
 # Assertion failures in the router count as failures even though the testbench saw none
-$(NET_VL_RESULTS): $(BUILD_DIR)/results/net_vl_%.result: $$(NET_DIR)/vl_$$(NET_BUILD_$$*)/Vtb_network FORCE
+$(NET_VL_RESULTS): $(BUILD_DIR)/results/net_vl_%.result: $$(call net_vl_binary,$$(NET_BUILD_$$*)) FORCE
 	@mkdir -p $(BUILD_DIR)/results $(NET_DIR)/vl_run_$*
+	@rm -f $(NET_DIR)/vl_run_$*/coverage.dat
 	@cd $(NET_DIR)/vl_run_$* && \
 	  if $< $(NET_ARGS_$*) $(NET_VL_RUN_$(NET_BUILD_$*)) +verilator+seed+$(NET_SEED_$*) \
 	       +verilator+error+limit+100000 > sim.log 2>&1 \
@@ -147,7 +177,7 @@ net_perf_kind = $(word 1,$(NET_PERF_SIM_$(1)))
 net_perf_build = $(word 2,$(NET_PERF_SIM_$(1)))
 net_perf_seed = $(word 3,$(NET_PERF_SIM_$(1)))
 net_perf_args = $(wordlist 4,99,$(NET_PERF_SIM_$(1)))
-net_perf_vl = $(if $(filter both,$(call net_perf_kind,$(1))),$(NET_DIR)/vl_$(call net_perf_build,$(1))/Vtb_network)
+net_perf_vl = $(if $(filter both,$(call net_perf_kind,$(1))),$(call net_vl_binary,$(call net_perf_build,$(1))))
 
 perf: $(NET_PERF)/report.txt
 	@cat $<
