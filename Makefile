@@ -20,7 +20,7 @@ DEFINES_norelay := +define+KZ_CONTROL_RELAY=0
 all: lint elab test
 
 # What CI runs: every check, then one summary of the test and mutant results
-ci: lint elab test-unit test-net mutants
+ci: lint elab test-unit test-net mutants $(BUILD_DIR)/results/coverage.result
 	$(KZ_ROOT)/dv/bin/summarize $(BUILD_DIR)/results $(KZ_ROOT)/dv/known_failures.txt
 
 # Lint
@@ -45,6 +45,7 @@ $(BUILD_DIR)/elab/%.ok: FORCE
 # Tests
 include dv/unit/unit.mk
 include dv/tb/tb.mk
+include dv/cov/cov.mk
 
 # Model checking of the table-epoch protocol, outside CI
 include model/model.mk
