@@ -22,15 +22,17 @@ COV_RESULTS_norelay = $(foreach t,$(call cov_net_tests,norelay),$(BUILD_DIR)/res
 
 .PHONY: coverage test-unit-verilator
 
-# Unit testbenches, full router build
+# Unit testbenches, full router build. Verilator copies their tasks into every caller, which
+# gives tens of megabytes of C++ for some, so their own code is compiled without optimization.
 COV_UNIT_FLAGS := --cc --exe --main $(NET_VL_COMMON) --x-assign unique --timescale 1ns/1ps -o tb
+COV_UNIT_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 $(COV_DIR)/unit_%/tb: $(NET_VL_RTL) $$(wildcard $(KZ_ROOT)/dv/unit/$$*/* $(KZ_ROOT)/dv/unit/common/*) \
     $(wildcard $(KZ_ROOT)/dv/tb/*.svh)
 	@mkdir -p $(dir $@)
 	$(VERILATOR) $(COV_UNIT_FLAGS) --top-module tb_$* -f $(KZ_ROOT)/dv/unit/$*/tb.f -Mdir $(dir $@) \
 	  > $(COV_DIR)/unit_$*.log 2>&1 || (tail -30 $(COV_DIR)/unit_$*.log; exit 1)
-	$(MAKE) -s -C $(dir $@) -f Vtb_$*.mk $(NET_VL_OPT) \
+	$(MAKE) -s -C $(dir $@) -f Vtb_$*.mk $(COV_UNIT_OPT) \
 	  >> $(COV_DIR)/unit_$*.log 2>&1 || (tail -30 $(COV_DIR)/unit_$*.log; exit 1)
 
 UNIT_VL_RESULTS := $(foreach t,$(UNIT_TESTS),$(BUILD_DIR)/results/unit_vl_$(t).result)
