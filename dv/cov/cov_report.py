@@ -199,9 +199,9 @@ def uncovered(coverage):
     for (path, line), count in coverage.lines.items():
         if count == 0:
             missed[path][0].append(line)
-    for (path, line, _, kind), count in coverage.branches.items():
+    for (path, line, column, kind), count in coverage.branches.items():
         if count == 0:
-            missed[path][1].append(f"{line} {kind}")
+            missed[path][1].append(f"{line}:{column} {kind}")
     text = []
     for path in sorted(missed):
         lines, branches = missed[path]
@@ -209,7 +209,7 @@ def uncovered(coverage):
         if lines:
             text.append(f"  lines: {spans_text(lines)}")
         if branches:
-            ordered = sorted(branches, key=lambda item: int(item.split()[0]))
+            ordered = sorted(branches, key=lambda item: [int(n) for n in item.split()[0].split(":")])
             text.append(f"  branches: {', '.join(ordered)}")
     return text
 
