@@ -11,12 +11,16 @@ COV_BUILDS := full nodetour norelay
 # Network tests counted for a router build
 cov_net_tests = $(foreach t,$(filter-out $(COV_NET_SKIP),$(NET_TESTS)),$(if $(filter $(1),$(NET_VL_ROUTER_$(NET_BUILD_$(t)))),$(t)))
 
+# Unit testbenches counted. The allocator's and the input port's take the longest to build in
+# Verilator (their tasks are copied into every caller), and the network tests run both units.
+COV_UNITS := $(filter-out allocator input_port,$(UNIT_TESTS))
+
 COV_DATA_full = $(foreach t,$(call cov_net_tests,full),$(NET_DIR)/vl_run_$(t)/coverage.dat) \
-  $(foreach t,$(UNIT_TESTS),$(COV_DIR)/unit_run_$(t)/coverage.dat)
+  $(foreach t,$(COV_UNITS),$(COV_DIR)/unit_run_$(t)/coverage.dat)
 COV_DATA_nodetour = $(foreach t,$(call cov_net_tests,nodetour),$(NET_DIR)/vl_run_$(t)/coverage.dat)
 COV_DATA_norelay = $(foreach t,$(call cov_net_tests,norelay),$(NET_DIR)/vl_run_$(t)/coverage.dat)
 COV_RESULTS_full = $(foreach t,$(call cov_net_tests,full),$(BUILD_DIR)/results/net_vl_$(t).result) \
-  $(foreach t,$(UNIT_TESTS),$(BUILD_DIR)/results/unit_vl_$(t).result)
+  $(foreach t,$(COV_UNITS),$(BUILD_DIR)/results/unit_vl_$(t).result)
 COV_RESULTS_nodetour = $(foreach t,$(call cov_net_tests,nodetour),$(BUILD_DIR)/results/net_vl_$(t).result)
 COV_RESULTS_norelay = $(foreach t,$(call cov_net_tests,norelay),$(BUILD_DIR)/results/net_vl_$(t).result)
 
