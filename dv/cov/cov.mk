@@ -11,9 +11,10 @@ COV_BUILDS := full nodetour norelay
 # Network tests counted for a router build
 cov_net_tests = $(foreach t,$(filter-out $(COV_NET_SKIP),$(NET_TESTS)),$(if $(filter $(1),$(NET_VL_ROUTER_$(NET_BUILD_$(t)))),$(t)))
 
-# Unit testbenches counted. The allocator's and the input port's take the longest to build in
-# Verilator (their tasks are copied into every caller), and the network tests run both units.
-COV_UNITS := $(filter-out allocator input_port,$(UNIT_TESTS))
+# Unit testbenches counted. The allocator's, the input port's and the registers' take by far
+# the longest to build in Verilator (their tasks are copied into every caller), and the network
+# tests run all three units.
+COV_UNITS := $(filter-out allocator input_port regs,$(UNIT_TESTS))
 
 COV_DATA_full = $(foreach t,$(call cov_net_tests,full),$(NET_DIR)/vl_run_$(t)/coverage.dat) \
   $(foreach t,$(COV_UNITS),$(COV_DIR)/unit_run_$(t)/coverage.dat)
