@@ -310,7 +310,7 @@ def main():
     print()
     for failure in failures:
         print(f"FAIL: {failure}")
-    print("coverage " + ("FAILED" if failures else "PASSED"))
+    print("line and branch coverage " + ("FAILED" if failures else "PASSED"))
     return 1 if failures else 0
 
 
@@ -319,5 +319,5 @@ if __name__ == "__main__":
         sys.exit(main())
     except (ReportError, OSError, ValueError) as error:
         print(f"coverage report: {error}", file=sys.stderr)
-        print("coverage FAILED")
+        print("line and branch coverage FAILED")
         sys.exit(1)
