@@ -10,6 +10,11 @@
 `define KZ_TB_KZ 1
 `endif
 
+// The router of each node, a prebuilt library in the Verilator build
+`ifndef KZ_TB_ROUTER
+`define KZ_TB_ROUTER kz_tb_router
+`endif
+
 module tb_network;
   import kz_pkg::*;
 
@@ -78,7 +83,7 @@ module tb_network;
     // One node runs the synthesized netlist
     kz_gate_node #(.Netlist(n == `KZ_TB_GATE_NODE)) u_router (
 `else
-    kz_router u_router (
+    `KZ_TB_ROUTER u_router (
 `endif
       .clk_i        (clk),
       .rst_ni       (node_if.rst_n),
