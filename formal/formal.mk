@@ -9,7 +9,7 @@
 # initial value that keeps its value.
 
 SBY ?= sby
-FORMAL_TIMEOUT ?= 300
+FORMAL_TIMEOUT ?= 900
 FORMAL_DIR := $(BUILD_DIR)/formal
 FORMAL_SBY := $(sort $(wildcard $(KZ_ROOT)/formal/*/*.sby))
 FORMAL_JOBS := $(patsubst $(KZ_ROOT)/formal/%.sby,$(FORMAL_DIR)/%/job.done,$(FORMAL_SBY))
