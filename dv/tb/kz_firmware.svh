@@ -3,6 +3,20 @@
 `ifndef KZ_FIRMWARE_SVH
 `define KZ_FIRMWARE_SVH
 
+// Timing of one epoch change, in cycles of the firmware's clock
+typedef struct {
+  int old_epoch;
+  int new_epoch;
+  string reason;
+  int members;
+  int entries;
+  int failed_checks;
+  bit retired;
+  int unsigned start_cycle;
+  int unsigned last_commit_cycle;
+  int unsigned last_retire_cycle;
+} kz_fw_change_record;
+
 // One epoch's tables
 class kz_fw_tables;
   int root;
@@ -144,8 +158,10 @@ class kz_fw_router;
   bit [3:0] bank_epoch[2];
   kz_fw_tables shadow[2];
 
-  // A router known to have been reset stays out of every change until it rejoins
+  // A router known to have been reset stays out of every change until it rejoins, and one
+  // that never leaves reset is dead and stays out for good
   bit excluded;
+  bit dead;
   bit enabled;
   int resets_learned;
   int rejoins;
@@ -158,6 +174,9 @@ class kz_fw_router;
 
   int whole_loads;
   int last_load_entries;
+
+  // Dead-node bitmap generation last written here
+  int bitmap_generation = -1;
 
   // Mailbox: messages waiting for TX, statistics, and a pause of the RX service for directed
   // tests
@@ -258,6 +277,9 @@ class kz_fw_hooks;
   virtual function void on_tables(kz_fw_tables tables, int epoch);
   endfunction
 
+  virtual function void on_bitmap(int node);
+  endfunction
+
   virtual function void on_message(kz_fw_message message);
   endfunction
 
@@ -292,6 +314,7 @@ class kz_firmware;
   int change_entries;
   int unsigned change_start_cycle;
   int unsigned change_end_cycle;
+  kz_fw_change_record history[$];
   int drain_order[$];
   int unsigned drain_retry_gap = 64;
   int unsigned drain_attempt_limit = 400;
@@ -306,6 +329,16 @@ class kz_firmware;
   int reports_seen;
   int rejoin_pending[$];
   bit probe_disabled_arm;
+
+  // A change without a fault, on request, with the tables computed again
+  bit refresh_pending;
+  bit rejoining;
+
+  // A router still in reset this long after firmware found it in reset is dead. Its links stay
+  // out of the tables and the other routers get it in their dead-node bitmap.
+  int unsigned death_wait = 512;
+  int bitmap_generation;
+  int deaths_learned;
 
   // A rejoin writes every one of the 4,096 entries, not only the network's destinations
   bit rejoin_all_entries;
@@ -687,16 +720,21 @@ class kz_firmware;
     commit(node, apb, bank, epoch, region);
   endtask
 
-  // Words up to the last one that holds an existing node
+  // Words up to the last one that holds an existing node, with the dead nodes firmware knows
+  // of: the learned ones once it learns from fault reports
   task write_bitmap(int node, kz_apb_port apb);
+    kz_topology net = view != null ? view : topo;
+    kz_fw_router r = router(node, apb);
     int last_word = topo.node_id(topo.kx - 1, topo.ky - 1, topo.kz - 1) >> 5;
     write_reg(node, apb, kz_pkg::RegBitmapAddr, 32'h0);
     for (int word = 0; word <= last_word; word++) begin
       bit [31:0] bits = '0;
       for (int i = 0; i < 32; i++)
-        bits[i] = topo.exists(word * 32 + i) && !topo.alive(word * 32 + i);
+        bits[i] = net.exists(word * 32 + i) && !net.alive(word * 32 + i);
       write_reg(node, apb, kz_pkg::RegBitmapData, bits);
     end
+    r.bitmap_generation = bitmap_generation;
+    if (hooks != null) hooks.on_bitmap(node);
   endtask
 
   task enable(int node, kz_apb_port apb);
@@ -778,7 +816,7 @@ class kz_firmware;
   // A refused arm or commit, or a router found in reset: both shadows are unknown from now
   function void learned_reset(int node);
     kz_fw_router r = routers[node];
-    if (r.excluded) return;
+    if (r.excluded || r.dead) return;
     r.excluded = 1;
     r.enabled = 0;
     r.changing = 0;
@@ -789,6 +827,29 @@ class kz_firmware;
     $display("firmware: router %03h was reset, left out until it rejoins", node);
   endfunction
 
+  // A router that stayed in reset: its links leave the tables in the next change, and every
+  // router gets it in the bitmap before that change arms
+  function void learned_death(int node);
+    kz_fw_router r = routers[node];
+    r.dead = 1;
+    r.excluded = 1;
+    deaths_learned++;
+    bitmap_generation++;
+    if (view != null) view.fail_node(node);
+    pending_faults = 1;
+    last_report_cycle = clock();
+    $display("firmware: router %03h still in reset after %0d cycles, taken as dead", node, death_wait);
+  endfunction
+
+  // Registers of a router in reset give no answer, so firmware leaves it out at once
+  function bit unreachable(int node);
+    kz_fw_router r = routers[node];
+    if (r.dead) return 1;
+    if (!r.apb.in_reset()) return 0;
+    learned_reset(node);
+    return 1;
+  endfunction
+
   task enable_router(int node);
     kz_fw_router r = routers[node];
     write_reg(node, r.apb, kz_pkg::RegCtrl, 32'h1);
@@ -796,12 +857,14 @@ class kz_firmware;
   endtask
 
   // Epoch change: load and arm everywhere, commit everywhere, drain check, retire everywhere
-  task change(kz_fw_tables next);
+  task change(kz_fw_tables next, string reason = "request");
     int new_epoch = (epoch + 1) % 16;
     int old_epoch = epoch;
     int members[$];
     int old_bank[int];
+    int failed_before = drain_checks_failed;
     bit passed;
+    kz_fw_change_record record;
 
     busy = 1;
     change_entries = 0;
@@ -841,14 +904,34 @@ class kz_firmware;
     join
     prune(members);
 
+    record.last_commit_cycle = change_start_cycle;
+    foreach (members[i])
+      if (routers[members[i]].commit_cycle > record.last_commit_cycle)
+        record.last_commit_cycle = routers[members[i]].commit_cycle;
+
     drain_check(old_epoch, members, old_bank, passed);
     if (passed) retire_all(members, old_bank);
+    prune(members);
 
     epoch = new_epoch;
     current = next;
     changes_done++;
     change_end_cycle = clock();
     busy = 0;
+
+    record.old_epoch = old_epoch;
+    record.new_epoch = new_epoch;
+    record.reason = reason;
+    record.members = members.size();
+    record.entries = change_entries;
+    record.failed_checks = drain_checks_failed - failed_before;
+    record.retired = passed;
+    record.start_cycle = change_start_cycle;
+    record.last_retire_cycle = record.last_commit_cycle;
+    foreach (members[i])
+      if (routers[members[i]].retire_cycle > record.last_retire_cycle)
+        record.last_retire_cycle = routers[members[i]].retire_cycle;
+    history.push_back(record);
     $display("firmware: change to epoch %0d done in %0d cycles", new_epoch,
              change_end_cycle - change_start_cycle);
   endtask
@@ -863,8 +946,10 @@ class kz_firmware;
   task prepare(int node, kz_fw_tables next, int new_epoch, int bank);
     kz_fw_router r = routers[node];
     bit slverr;
+    if (unreachable(node)) return;
     if (r.live[bank]) fail($sformatf("router %03h: bank %0d is still live at the start of a change",
                                      node, bank));
+    if (r.bitmap_generation != bitmap_generation) write_bitmap(node, r.apb);
     load_bank(node, r.apb, next, bank, r.shadow[bank] == null, r.shadow[bank]);
     if (hooks != null) hooks.before_arm(node);
     if (r.excluded) return;
@@ -885,7 +970,7 @@ class kz_firmware;
     kz_fw_router r = routers[node];
     bit slverr;
     if (hooks != null) hooks.before_commit(node);
-    if (r.excluded) return;
+    if (r.excluded || unreachable(node)) return;
     write_try(node, r.apb, kz_pkg::RegBankCmd,
               bank_command(kz_pkg::BankCmdCommit, bank, 0, 0), slverr);
     if (slverr) begin
@@ -925,7 +1010,7 @@ class kz_firmware;
         int node = order[i];
         bit [31:0] status, drain;
         if (hooks != null) hooks.before_drain_read(1, node);
-        if (routers[node].excluded) begin
+        if (routers[node].excluded || unreachable(node)) begin
           skip[node] = 1;
           continue;
         end
@@ -948,7 +1033,8 @@ class kz_firmware;
         bit [31:0] status, drain;
         if (skip.exists(node)) continue;
         if (hooks != null) hooks.before_drain_read(2, node);
-        if (routers[node].excluded || routers[node].resets_learned != resets[node]) begin
+        if (routers[node].excluded || unreachable(node) ||
+            routers[node].resets_learned != resets[node]) begin
           ok = 0;
           continue;
         end
@@ -987,7 +1073,7 @@ class kz_firmware;
   task retire_router(int node, int bank);
     kz_fw_router r = routers[node];
     bit slverr;
-    if (r.excluded) return;
+    if (r.excluded || unreachable(node)) return;
     write_try(node, r.apb, kz_pkg::RegBankCmd, bank_command(kz_pkg::BankCmdRetire, bank, 0, 0),
               slverr);
     if (slverr) begin
@@ -1018,9 +1104,14 @@ class kz_firmware;
       fail($sformatf("router %03h: no more rejoins after %0d", node, r.rejoins - 1));
       return;
     end
-    while (r.apb.in_reset() && waited < 10000) begin
+    if (r.dead) return;
+    while (r.apb.in_reset() && waited < death_wait) begin
       r.apb.wait_cycles(8);
       waited += 8;
+    end
+    if (r.apb.in_reset()) begin
+      learned_death(node);
+      return;
     end
     if (hooks != null) hooks.before_rejoin(node);
     $display("firmware: rejoin of %03h with epoch %0d", node, epoch);
@@ -1073,7 +1164,7 @@ class kz_firmware;
       kz_fw_router r = routers[node];
       bit [31:0] ctrl;
       bit slverr;
-      if (r.excluded || view == null || view.live_mask(node) != '0) continue;
+      if (r.excluded || r.dead || view == null || view.live_mask(node) != '0) continue;
       if (r.apb.in_reset()) begin
         learned_reset(node);
         continue;
@@ -1277,18 +1368,24 @@ class kz_firmware;
       if (pending_faults || rejoin_pending.size() > 0) probe_routers();
       while (rejoin_pending.size() > 0) begin
         int node = rejoin_pending.pop_front();
+        rejoining = 1;
         rejoin(node, threshold, hop_budget);
+        rejoining = 0;
       end
       if (pending_faults && clock() - last_report_cycle >= report_settle) begin
         pending_faults = 0;
-        change(compute());
+        refresh_pending = 0;
+        change(compute(), "fault");
+      end else if (refresh_pending && !pending_faults) begin
+        refresh_pending = 0;
+        change(compute(), "refresh");
       end
     end
   endtask
 
-  // Nothing left to do: no fault waiting, no rejoin, no change running
+  // Nothing left to do: no fault waiting, no rejoin, no change running or asked for
   function bit settled();
-    return !busy && !pending_faults && rejoin_pending.size() == 0;
+    return !busy && !rejoining && !pending_faults && !refresh_pending && rejoin_pending.size() == 0;
   endfunction
 endclass
 

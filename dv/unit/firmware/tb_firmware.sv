@@ -45,11 +45,18 @@ package tb_firmware_pkg;
     bit [6:0] bitmap_index;
     int writes;
 
+    // A router held in reset for good gives no answer
+    bit held;
+
     function new(fake_log log = null, int id = 0);
       this.log = log;
       this.id = id;
       state[0] = kz_pkg::BankFree;
       state[1] = kz_pkg::BankFree;
+    endfunction
+
+    virtual function bit in_reset();
+      return held;
     endfunction
 
     function void note(string text);
@@ -1184,6 +1191,65 @@ module tb_firmware;
           "rejoined router takes part in the next change");
   endtask
 
+  // A router whose links are all reported down and that stays in reset is dead: it leaves the
+  // tables, the others get it in their bitmap before the arm, and the change is recorded
+  task automatic test_death();
+    kz_topology net = new(3, 2, 1);
+    kz_firmware firmware = new(net, 0, 1);
+    fake_log log = new();
+    fake_regs regs[int];
+    kz_fw_tables t, next;
+    int home = net.node_id(0, 0, 0), victim = net.node_id(2, 1, 0);
+    int victim_writes;
+
+    bring_up_fakes(net, firmware, log, regs, t);
+    firmware.start_learning();
+    firmware.death_wait = 64;
+    regs[victim].held = 1;
+    victim_writes = regs[victim].writes;
+    for (int port = 1; port <= 6; port++) begin
+      int peer = net.neighbour(victim, port);
+      kz_pkg::kz_header_t header = '0;
+      bit [127:0] flit = '0;
+      if (peer < 0) continue;
+      header.dest = kz_pkg::node_t'(home);
+      header.src = kz_pkg::node_t'(peer);
+      header.control = 1;
+      flit[47:0] = header;
+      flit[51:48] = kz_pkg::ReportLinkDown;
+      flit[54:52] = 3'(kz_topology::opposite(port));
+      flit[66:55] = 12'(peer);
+      regs[home].rx.push_back(flit);
+    end
+    firmware.service_mailbox(home);
+    check(firmware.view.live_mask(victim) == '0, "every link of the victim learned down");
+    firmware.probe_routers();
+    check(firmware.rejoin_pending.size() == 1 && firmware.rejoin_pending[0] == victim,
+          "router in reset found by the probe");
+    void'(firmware.rejoin_pending.pop_front());
+    firmware.rejoin(victim, 128, 64);
+    check(firmware.routers[victim].dead && firmware.deaths_learned == 1 && !firmware.view.alive(victim) &&
+          firmware.pending_faults, "router that stays in reset taken as dead");
+
+    next = firmware.compute();
+    check(!next.in_tree(victim), "dead router out of the tree");
+    firmware.change(next, "fault");
+    check(regs[victim].writes == victim_writes, "nothing written to the dead router");
+    foreach (regs[node]) begin
+      if (node == victim) continue;
+      check(regs[node].bitmap[victim >> 5][victim & 31] && regs[node].state[1] == kz_pkg::BankCurrent &&
+            regs[node].epoch[1] == 2, $sformatf("router %03h: bitmap marks the victim, epoch 2 current", node));
+    end
+    check(firmware.history.size() == 1 && firmware.history[0].reason == "fault" &&
+          firmware.history[0].members == 5 && firmware.history[0].retired &&
+          firmware.history[0].old_epoch == 1 && firmware.history[0].new_epoch == 2,
+          "change recorded with its five routers");
+    check(firmware.history[0].last_commit_cycle >= firmware.history[0].start_cycle &&
+          firmware.history[0].last_retire_cycle > firmware.history[0].last_commit_cycle,
+          "commit before retire in the record");
+    check(firmware.protocol_errors == 0 && firmware.apb_errors == 0, "death handled without errors");
+  endtask
+
   // Fault reports are learned, other messages forwarded routed or hop by hop
   task automatic test_mailbox();
     kz_topology net = new(3, 2, 1);
@@ -1271,6 +1337,7 @@ module tb_firmware;
     test_drain_retry();
     test_refused_arm();
     test_mailbox();
+    test_death();
     $display("%0d checks, %0d failures", checks, failures);
     if (failures == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
