@@ -150,6 +150,7 @@ class kz_tb_scoreboard;
   int unsigned timeouts_at[int];
   int unsigned control_ejections_at[int];
   int unsigned reinjects_at[int];
+  int unsigned reinjects_unsure_at[int];
   int unsigned mailbox_pops_at[int];
   int unsigned controls_sent;
   int unsigned reports;
@@ -519,7 +520,11 @@ class kz_tb_scoreboard;
     packet.at_node = node_of[index];
     packet.no_epoch = !has_current(packet.at_node);
     injected++;
-    if (packet.reinject) reinjects_at[node_of[index]]++;
+
+    // A reinjected packet counts when it is written, which one for a dead node is not once the
+    // bitmap marks the node
+    if (packet.reinject && !model.dest_dead(packet.dest)) reinjects_at[node_of[index]]++;
+    else if (packet.reinject && bitmap_stale.exists(node_of[index])) reinjects_unsure_at[node_of[index]]++;
     fates[packet.id].arrived = 1;
     fates[packet.id].tail_node = node_of[index];
     fates[packet.id].tail_cycle = cycle;
@@ -1387,6 +1392,7 @@ class kz_tb_scoreboard;
     banks_reset(node, kz_tb_pkg::net_vif.cycle);
     mailbox_pops_at.delete(node);
     reinjects_at.delete(node);
+    reinjects_unsure_at.delete(node);
     ejections_at.delete(node);
     timeouts_at.delete(node);
     dead_drops_at.delete(node);
