@@ -139,6 +139,10 @@ class kz_tb_epoch_hooks extends kz_tb_fw_hooks;
   virtual function void on_message(kz_fw_message message);
     test.monitor.on_message(message);
   endfunction
+
+  virtual function void on_bitmap(int node);
+    test.scoreboard.bitmap_written(node);
+  endfunction
 endclass
 
 class kz_tb_tests_epoch extends kz_tb_tests;
@@ -355,16 +359,17 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     check_fault_counters();
     foreach (env.topo.nodes[i]) begin
       int node = env.topo.nodes[i];
-      int unsigned reinject, mailbox, sent_again, popped;
+      int unsigned reinject, mailbox, sent_again, unsure, popped;
       if (!env.topo.alive(node) || scoreboard.in_reset.exists(node)) continue;
       env.read_counter(i, kz_pkg::RegCntReinject, reinject);
       env.read_counter(i, kz_pkg::RegCntMailbox, mailbox);
       sent_again = scoreboard.reinjects_at.exists(node) ? scoreboard.reinjects_at[node] : 0;
+      unsure = scoreboard.reinjects_unsure_at.exists(node) ? scoreboard.reinjects_unsure_at[node] : 0;
       popped = scoreboard.mailbox_pops_at.exists(node) ? scoreboard.mailbox_pops_at[node] : 0;
       reinjected += reinject;
-      if (reinject != sent_again)
-        kz_tb_pkg::tb_error($sformatf("node %03h: CNT_REINJECT %0d, %0d reinjected packets sent",
-                                      node, reinject, sent_again));
+      if (reinject < sent_again || reinject > sent_again + unsure)
+        kz_tb_pkg::tb_error($sformatf("node %03h: CNT_REINJECT %0d, %0d reinjected packets sent and %0d more to a dead node",
+                                      node, reinject, sent_again, unsure));
       if (mailbox != popped)
         kz_tb_pkg::tb_error($sformatf("node %03h: CNT_MAILBOX %0d, %0d control flits popped", node,
                                       mailbox, popped));
