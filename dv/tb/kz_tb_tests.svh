@@ -35,6 +35,10 @@ class kz_tb_tests;
         kz_tb_tests_epoch epoch_tests = new(env);
         bit found;
         epoch_tests.run_epoch(name, found);
+        if (!found) begin
+          kz_tb_tests_long long_tests = new(env);
+          long_tests.run_long(name, found);
+        end
         if (!found) kz_tb_pkg::tb_error($sformatf("no test named '%s'", name));
       end
     endcase

@@ -10,7 +10,7 @@ class kz_tb_tests_fault extends kz_tb_tests;
 
   static function bit has(string name);
     return name inside {"fault_drop", "fault_head", "fault_control", "fault_recovering",
-                        "fault_flap", "reset_one", "fault_target", "fault_throughput"};
+                        "fault_flap", "reset_one", "fault_throughput"};
   endfunction
 
   task run_fault(string name);
@@ -21,7 +21,6 @@ class kz_tb_tests_fault extends kz_tb_tests;
       "fault_recovering": fault_recovering();
       "fault_flap": fault_flap();
       "reset_one": reset_one();
-      "fault_target": fault_target();
       "fault_throughput": fault_throughput();
       default: kz_tb_pkg::tb_error($sformatf("no fault test named '%s'", name));
     endcase
@@ -154,20 +153,6 @@ class kz_tb_tests_fault extends kz_tb_tests;
     scoreboard.bitmap_written(node);
     env.firmware.load_bank(node, env.apb[index], next_tables, 1, 1'b1);
     env.firmware.arm(node, env.apb[index], 1, new_epoch, next_tables.in_region(node));
-  endtask
-
-  task check_banks(int bank);
-    foreach (env.apb[i]) begin
-      int node = env.topo.nodes[i];
-      bit [31:0] status;
-      bit [15:0] half;
-      if (!env.topo.alive(node)) continue;
-      env.apb[i].read_checked(kz_pkg::RegBankStatus, status);
-      half = bank == 0 ? status[15:0] : status[31:16];
-      if (half[1:0] != kz_pkg::BankCurrent || half[7:4] != 4'(env.epoch))
-        kz_tb_pkg::tb_error($sformatf("node %03h: BANK_STATUS %08h, expected bank %0d current with epoch %0d",
-                                      node, status, bank, env.epoch));
-    end
   endtask
 
   // Links drop in mid-packet on one lane kind, from each port in turn and at random beats, and
@@ -584,61 +569,6 @@ class kz_tb_tests_fault extends kz_tb_tests;
     if (env.firmware.apb_errors != 0)
       kz_tb_pkg::tb_error($sformatf("firmware: %0d register errors configuring %03h again",
                                     env.firmware.apb_errors, node));
-  endtask
-
-  // The specification's target run: uniform random traffic, one link failing (or one node
-  // dying) at a cycle drawn from the seed, and firmware switching to new tables under traffic
-  task fault_target();
-    int cycles = plusarg("cycles", 6000);
-    bit death = plusarg("dead_node", 0) != 0;
-    int fail_cycle;
-    int index, port;
-    set_link_latency();
-    draw_drop_skews();
-    start();
-    start_traffic(plusarg("load", 300));
-    env.wait_cycles($urandom_range(cycles / 2, 300));
-    fail_cycle = env.net.cycle;
-
-    if (death) begin
-      int node;
-      do index = $urandom_range(env.count - 1);
-      while (env.topo.nodes[index] == env.root);
-      node = env.topo.nodes[index];
-      kz_tb_pkg::node_vif[index].rst_n <= 1'b0;
-      env.after_pins();
-      scoreboard.node_died(node);
-      env.topo.fail_node(node);
-      env.wait_cycles(1);
-
-      // Packets it had not started are never sent
-      if (env.ingress[index].current != null) env.ingress[index].queue.push_front(env.ingress[index].current);
-      env.ingress[index].current = null;
-      foreach (env.ingress[index].queue[k])
-        if (env.ingress[index].queue[k].state == PacketQueued) begin
-          env.ingress[index].queue[k].state = PacketLost;
-          scoreboard.packets.delete(env.ingress[index].queue[k].id);
-        end
-      env.ingress[index].queue.delete();
-      $display("fault: node %03h dead at cycle %0d", node, env.net.cycle);
-    end else begin
-      int ports[$];
-      built_ports(ports);
-      pick_end(ports, index, port);
-      break_link(index, port);
-      env.topo.fail_link(env.topo.nodes[index], port);
-      $display("fault: link from %03h port %0d failed at cycle %0d", env.topo.nodes[index], port,
-               env.net.cycle);
-    end
-    env.wait_cycles(plusarg("firmware_delay", 100));
-    switch_epoch();
-    if (env.net.cycle < cycles) env.wait_cycles(cycles - env.net.cycle);
-    finish_fault(20000);
-    check_banks(1);
-    $display("RESULT fault_target %0s at cycle %0d delivered %0d ejected %0d truncated %0d drained %0d dead %0d",
-             death ? "node death" : "link failure", fail_cycle, scoreboard.delivered,
-             scoreboard.ejected, scoreboard.truncations, scoreboard.drains,
-             scoreboard.dead_drops + scoreboard.dead_losses);
   endtask
 
   // Accepted throughput with one link failing at run time and the tables switched around it

@@ -53,12 +53,14 @@ $(eval $(call net_test,fault_flap_seed102,2d,102,+test=fault_flap +link_latency=
 $(eval $(call net_test,reset_one,2d,47,+test=reset_one))
 $(eval $(call net_test,fault_target_2d,2d,48,+test=fault_target +cycles=3000))
 $(eval $(call net_test,dead_node_runtime,2d,49,+test=fault_target +dead_node=1 +cycles=3000))
+$(eval $(call net_test,fault_sequence,2d,90,+test=fault_sequence))
 
 NET_TESTS := smoke uniform uniform_fault dead_node latency latency_region back_to_back recovery \
   egress_backpressure reset_traffic worked_example worked_example_d2 link_skew random_init \
   uniform_3d nodetour_smoke nodetour_uniform nodetour_worked_example norelay_smoke norelay_uniform \
   fault_drop_adaptive fault_drop_adaptive_l6 fault_drop_escape fault_head fault_control \
-  fault_recovering fault_flap fault_flap_seed102 reset_one fault_target_2d dead_node_runtime
+  fault_recovering fault_flap fault_flap_seed102 reset_one fault_target_2d dead_node_runtime \
+  fault_sequence
 
 # Longer runs outside CI
 $(eval $(call net_test,uniform_3d_long,3d,21,+test=uniform +load=400 +cycles=20000 +max_cycles=100000))
@@ -73,9 +75,10 @@ $(eval $(call net_test,dead_node_runtime_3d,3d,51,+test=fault_target +dead_node=
 $(eval $(call net_test,reset_one_3d,3d,52,+test=reset_one))
 $(eval $(call net_test,fault_drop_3d,3d,53,+test=fault_drop +lane=0 +trips=12))
 $(eval $(call net_test,fault_drop_escape_3d,3d,54,+test=fault_drop +lane=1 +max_beat=3 +trips=12))
+$(eval $(call net_test,fault_sequence_3d,3d,95,+test=fault_sequence +links=4 +changes=20 +max_cycles=400000))
 
 NET_TESTS_LONG := uniform_3d_long uniform_3d_fault recovery_3d latency_3d reset_traffic_3d link_skew_3d \
-  fault_target_3d dead_node_runtime_3d reset_one_3d fault_drop_3d fault_drop_escape_3d
+  fault_target_3d dead_node_runtime_3d reset_one_3d fault_drop_3d fault_drop_escape_3d fault_sequence_3d
 
 # Extra simulator arguments of a test
 NET_SIM_ARGS_random_init = $(call net_sim_random_init,$(NET_SEED_random_init))
@@ -130,7 +133,8 @@ NET_PERF := $(NET_DIR)/perf
 NET_PERF_RUNS := throughput throughput_fault throughput_runtime_fault latency_2d latency_region \
   latency_3d speed_single speed_2d speed_3d
 NET_PERF_RUNS += $(NET_PERF_RUNS_EPOCH)
-NET_PERF_RUNS += fault_target node_death
+NET_PERF_RUNS += fault_target node_death fault_sequence
+NET_PERF_SIM_fault_sequence := sim 2d 90 +test=fault_sequence
 NET_PERF_SIM_fault_target := sim 3d 50 +test=fault_target +load=300 +cycles=6000
 NET_PERF_SIM_node_death := sim 3d 51 +test=fault_target +dead_node=1 +load=300 +cycles=6000
 NET_PERF_SIM_throughput := sim 3d 31 +test=throughput +load_first=100 +load_step=100 +load_last=1200
