@@ -10,7 +10,7 @@ class kz_tb_tests_fault extends kz_tb_tests;
 
   static function bit has(string name);
     return name inside {"fault_drop", "fault_head", "fault_control", "fault_recovering",
-                        "fault_flap", "reset_one", "fault_throughput"};
+                        "fault_flap", "reset_one", "fault_throughput", "reroute_waiting_head"};
   endfunction
 
   task run_fault(string name);
@@ -22,6 +22,7 @@ class kz_tb_tests_fault extends kz_tb_tests;
       "fault_flap": fault_flap();
       "reset_one": reset_one();
       "fault_throughput": fault_throughput();
+      "reroute_waiting_head": reroute_waiting_head();
       default: kz_tb_pkg::tb_error($sformatf("no fault test named '%s'", name));
     endcase
   endtask
@@ -609,5 +610,94 @@ class kz_tb_tests_fault extends kz_tb_tests;
       kz_tb_pkg::tb_error($sformatf("fault_throughput: accepted %0.3f flits/node/cycle, below 0.4",
                                     accepted));
     finish_fault(40000);
+  endtask
+
+  // A head whose only candidate dies while a second minimal port is live leaves by that port.
+  // S holds the head for D, which has minimal ports X+ and Y+. Y+ is down when the head is
+  // routed, so its route is X+ alone, and X+ has no credit because D's X neighbour holds its
+  // egress. Y+ then comes back, and X+ drops.
+  //
+  // The bound comes from the port stopping in the cycle after link_up falls, the head being
+  // handed back in that cycle and routed again as if it had just arrived, and the 4 cycles of a
+  // hop outside a fault region. Two more cycles are allowed for the handback register.
+  task reroute_waiting_head();
+    int source = address(1, 1);
+    int blocker = address(2, 1);
+    int dest = address(2, 2);
+    int source_index = env.index(source);
+    int bound = plusarg("bound", 1 + 1 + 4 + 2);
+    int direct_end = env.link_end(source_index, kz_pkg::PortXPlus);
+    int other_end = env.link_end(source_index, kz_pkg::PortYPlus);
+    int unsigned fall_cycle, leave_cycle, waited;
+    kz_tb_packet blockers[$];
+    kz_tb_packet head;
+
+    env.threshold = plusarg("threshold", 1000);
+    set_link_latency();
+    start();
+    env.set_gaps(0);
+    env.set_ready(100);
+
+    // Y+ of S down, then the X+ adaptive lane toward the blocker filled
+    break_link(source_index, kz_pkg::PortYPlus);
+    env.wait_cycles(20);
+    env.egress[env.index(blocker)].hold_off = 1;
+    repeat (4) blockers.push_back(env.send(source_index, blocker, 8));
+    env.wait_cycles(300);
+    foreach (blockers[k])
+      if (blockers[k].at_node != blocker)
+        kz_tb_pkg::tb_error($sformatf("reroute_waiting_head: %s has not left %03h",
+                                      blockers[k].describe(), source));
+    if (link_credits(source, kz_pkg::PortXPlus, int'(kz_pkg::LaneAdaptive)) != 0)
+      kz_tb_pkg::tb_error($sformatf("reroute_waiting_head: X+ of %03h still holds %0d adaptive credits",
+                                    source, link_credits(source, kz_pkg::PortXPlus,
+                                                         int'(kz_pkg::LaneAdaptive))));
+
+    // The head is routed with X+ alone, then Y+ comes back with every credit
+    head = env.send(source_index, dest, 4);
+    env.wait_cycles(30);
+    mend_link(source_index, kz_pkg::PortYPlus);
+    waited = 0;
+    while (env.net.credits[other_end][int'(kz_pkg::LaneAdaptive)] != kz_pkg::KzDefaultCfg.AdaptiveDepth &&
+           waited < 400) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    env.wait_cycles(4);
+    if (head.path.size() != 1 || head.state != PacketInFlight)
+      kz_tb_pkg::tb_error($sformatf("reroute_waiting_head: %s left before its port died, path%s",
+                                    head.describe(), path_text(head.path)));
+
+    // X+ drops at S first
+    env.net.drop_skew[direct_end] = 0;
+    fall_cycle = env.net.cycle;
+    break_link(source_index, kz_pkg::PortXPlus);
+    waited = 0;
+    while (head.path.size() < 2 && waited < env.threshold + 400) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    if (head.path.size() < 2) begin
+      kz_tb_pkg::tb_error($sformatf("reroute_waiting_head: %s never left %03h", head.describe(), source));
+      leave_cycle = env.net.cycle;
+    end else begin
+      leave_cycle = head.arrive_cycle - env.net.latency[other_end];
+    end
+    $display("RESULT reroute_waiting_head wait %0d bound %0d threshold %0d port %0s lane %0d",
+             leave_cycle - fall_cycle, bound, env.threshold,
+             head.path.size() > 1 && head.path[1] == env.topo.neighbour(source, kz_pkg::PortYPlus) ?
+             "Y+" : "other", head.lanes.size() > 0 ? head.lanes[0] : -1);
+    if (head.path.size() > 1 && (head.path[1] != env.topo.neighbour(source, kz_pkg::PortYPlus) ||
+                                 head.lanes[0] != int'(kz_pkg::LaneAdaptive)))
+      kz_tb_pkg::tb_error($sformatf("reroute_waiting_head: %s left %03h toward %03h on lane %0d, expected Y+ on the adaptive lane",
+                                    head.describe(), source, head.path[1], head.lanes[0]));
+    if (leave_cycle - fall_cycle > bound)
+      kz_tb_pkg::tb_error($sformatf("reroute_waiting_head: the head left %0d cycles after X+ dropped, bound %0d",
+                                    leave_cycle - fall_cycle, bound));
+
+    mend_link(source_index, kz_pkg::PortXPlus);
+    env.egress[env.index(blocker)].hold_off = 0;
+    env.wait_links();
+    finish_fault();
   endtask
 endclass

@@ -54,13 +54,14 @@ $(eval $(call net_test,reset_one,2d,47,+test=reset_one))
 $(eval $(call net_test,fault_target_2d,2d,48,+test=fault_target +cycles=3000))
 $(eval $(call net_test,dead_node_runtime,2d,49,+test=fault_target +dead_node=1 +cycles=3000))
 $(eval $(call net_test,fault_sequence,2d,90,+test=fault_sequence))
+$(eval $(call net_test,reroute_waiting_head,2d,91,+test=reroute_waiting_head))
 
 NET_TESTS := smoke uniform uniform_fault dead_node latency latency_region back_to_back recovery \
   egress_backpressure reset_traffic worked_example worked_example_d2 link_skew random_init \
   uniform_3d nodetour_smoke nodetour_uniform nodetour_worked_example norelay_smoke norelay_uniform \
   fault_drop_adaptive fault_drop_adaptive_l6 fault_drop_escape fault_head fault_control \
   fault_recovering fault_flap fault_flap_seed102 reset_one fault_target_2d dead_node_runtime \
-  fault_sequence
+  fault_sequence reroute_waiting_head
 
 # Longer runs outside CI
 $(eval $(call net_test,uniform_3d_long,3d,21,+test=uniform +load=400 +cycles=20000 +max_cycles=100000))
