@@ -24,6 +24,7 @@ class kz_tb_tests;
       "uniform": uniform();
       "latency": latency();
       "back_to_back": back_to_back();
+      "lane_rate": lane_rate();
       "recovery": recovery();
       "egress_backpressure": egress_backpressure();
       "reset_traffic": reset_traffic();
@@ -298,6 +299,72 @@ class kz_tb_tests;
     $display("RESULT back_to_back latency 6: %0d packets in %0d cycles on the link (%0.2f flits per cycle)",
              packets - 1 - first, link_span, real'(packets - 1 - first) / link_span);
     env.finish_traffic(1000);
+  endtask
+
+  // One lane streaming over one hop on links of one latency, in flits per cycle on the link,
+  // against the lane depth over the credit loop of 2L + 6 cycles. The adaptive run sends from S
+  // to its X+ neighbour N. The escape run sends from S's Y- neighbour P to N with a hop budget of
+  // 1 and P's X+ link down, so every packet comes to S on the adaptive lane, is recovered there
+  // and crosses S to N on the escape lane. Five-flit packets keep N's escape egress buffer from
+  // setting the pace.
+  task lane_rate();
+    int lane = plusarg("lane", 0);
+    int latency = plusarg("link_latency", 6);
+    int length = plusarg("length", lane == int'(kz_pkg::LaneEscape) ? 5 : 9);
+    int warmup = plusarg("warmup", 300);
+    int window = plusarg("window", 2000);
+    int source = address(1, 1);
+    int receiver = address(2, 1);
+    int sender = lane == int'(kz_pkg::LaneEscape) ? address(1, 0) : source;
+    int depth = lane == int'(kz_pkg::LaneEscape) ? kz_pkg::KzDefaultCfg.EscapeDepth :
+        kz_pkg::KzDefaultCfg.AdaptiveDepth;
+    int loop = 2 * latency + 6;
+    int link_end = env.link_end(env.index(source), kz_pkg::PortXPlus);
+    int count = (warmup + window + 200) / length + 20;
+    int unsigned first_flits, last_flits, off_lane = 0;
+    real rate, expected;
+    kz_tb_packet sent[$];
+
+    for (int e = 0; e < kz_tb_pkg::MaxEnds; e++) env.net.latency[e] = latency;
+    if (lane == int'(kz_pkg::LaneEscape)) env.hop_budget = 1;
+    start();
+    env.set_gaps(0);
+    env.set_ready(100);
+    if (lane == int'(kz_pkg::LaneEscape)) begin
+      env.net.fail[env.link_end(env.index(sender), kz_pkg::PortXPlus)] = 1'b1;
+      env.wait_cycles(20);
+    end
+
+    repeat (count) sent.push_back(env.send(env.index(sender), receiver, length));
+    env.wait_cycles(warmup);
+    first_flits = env.net.flits[link_end];
+    env.wait_cycles(window);
+    last_flits = env.net.flits[link_end];
+    if (env.ingress[env.index(sender)].queue.size() == 0)
+      kz_tb_pkg::tb_error("lane_rate: the source ran dry inside the window");
+
+    rate = real'(last_flits - first_flits) / window;
+    expected = depth >= loop ? 1.0 : real'(depth) / loop;
+    $display("RESULT lane_rate lane %0s link_latency %0d packet_flits %0d rate %0.3f depth %0d loop_2L+6 %0d expected %0.3f loop_at_this_rate %0.1f",
+             lane == int'(kz_pkg::LaneEscape) ? "escape" : "adaptive", latency, length, rate, depth,
+             loop, expected, rate > 0.0 ? depth / rate : 0.0);
+    if (rate < expected - 0.01)
+      kz_tb_pkg::tb_error($sformatf("lane_rate: %0.3f flits per cycle on the link, expected %0d/%0d = %0.3f",
+                                    rate, depth, loop, expected));
+
+    env.drain(20000);
+    foreach (sent[k]) begin
+      int hops = sent[k].lanes.size();
+      if (hops != (sender == source ? 1 : 2) || sent[k].path[hops] != receiver ||
+          sent[k].path[hops-1] != source || sent[k].lanes[hops-1] != lane)
+        off_lane++;
+    end
+    if (off_lane != 0)
+      kz_tb_pkg::tb_error($sformatf("lane_rate: %0d packets did not cross %03h to %03h on lane %0d",
+                                    off_lane, source, receiver, lane));
+    if (lane == int'(kz_pkg::LaneEscape)) env.net.fail[env.link_end(env.index(sender), kz_pkg::PortXPlus)] = 1'b0;
+    env.wait_links();
+    env.finish_traffic(5000);
   endtask
 
   task burst(int src_index, int dest, int packets, int link_end, int dest_index, int first,

@@ -56,12 +56,17 @@ $(eval $(call net_test,dead_node_runtime,2d,49,+test=fault_target +dead_node=1 +
 $(eval $(call net_test,fault_sequence,2d,90,+test=fault_sequence))
 $(eval $(call net_test,reroute_waiting_head,2d,91,+test=reroute_waiting_head))
 
+# Lane rates over one hop against the credit loop
+$(eval $(call net_test,lane_rate_adaptive_l6,2d,92,+test=lane_rate +lane=0 +link_latency=6))
+$(eval $(call net_test,lane_rate_adaptive_l4,2d,93,+test=lane_rate +lane=0 +link_latency=4))
+$(eval $(call net_test,lane_rate_escape_l6,2d,94,+test=lane_rate +lane=1 +link_latency=6))
+
 NET_TESTS := smoke uniform uniform_fault dead_node latency latency_region back_to_back recovery \
   egress_backpressure reset_traffic worked_example worked_example_d2 link_skew random_init \
   uniform_3d nodetour_smoke nodetour_uniform nodetour_worked_example norelay_smoke norelay_uniform \
   fault_drop_adaptive fault_drop_adaptive_l6 fault_drop_escape fault_head fault_control \
   fault_recovering fault_flap fault_flap_seed102 reset_one fault_target_2d dead_node_runtime \
-  fault_sequence reroute_waiting_head
+  fault_sequence reroute_waiting_head lane_rate_adaptive_l6 lane_rate_adaptive_l4 lane_rate_escape_l6
 
 # Longer runs outside CI
 $(eval $(call net_test,uniform_3d_long,3d,21,+test=uniform +load=400 +cycles=20000 +max_cycles=100000))
@@ -135,7 +140,12 @@ NET_PERF_RUNS := throughput throughput_fault throughput_runtime_fault latency_2d
   latency_3d speed_single speed_2d speed_3d
 NET_PERF_RUNS += $(NET_PERF_RUNS_EPOCH)
 NET_PERF_RUNS += fault_target node_death fault_sequence
+NET_PERF_RUNS += lane_rate_adaptive_l6 lane_rate_adaptive_l4 lane_rate_escape_l6 lane_rate_escape_l4
 NET_PERF_SIM_fault_sequence := sim 2d 90 +test=fault_sequence
+NET_PERF_SIM_lane_rate_adaptive_l6 := sim 2d 92 +test=lane_rate +lane=0 +link_latency=6
+NET_PERF_SIM_lane_rate_adaptive_l4 := sim 2d 93 +test=lane_rate +lane=0 +link_latency=4
+NET_PERF_SIM_lane_rate_escape_l6 := sim 2d 94 +test=lane_rate +lane=1 +link_latency=6
+NET_PERF_SIM_lane_rate_escape_l4 := sim 2d 96 +test=lane_rate +lane=1 +link_latency=4
 NET_PERF_SIM_fault_target := sim 3d 50 +test=fault_target +load=300 +cycles=6000
 NET_PERF_SIM_node_death := sim 3d 51 +test=fault_target +dead_node=1 +load=300 +cycles=6000
 NET_PERF_SIM_throughput := sim 3d 31 +test=throughput +load_first=100 +load_step=100 +load_last=1200
