@@ -185,9 +185,9 @@ class kz_tb_tests_long extends kz_tb_tests_epoch;
   // handled by firmware, with changes that no fault asked for in between until the epoch number
   // has wrapped
   task fault_sequence();
-    int changes = plusarg("changes", 18);
+    int changes = plusarg("changes", 17);
     int links = plusarg("links", 3);
-    int gap = plusarg("gap", 100);
+    int gap = plusarg("gap", 60);
     int unsigned limit = plusarg("settle_limit", 20000);
     string plan[$];
     int failed_node[$];
