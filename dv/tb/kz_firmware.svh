@@ -329,6 +329,7 @@ class kz_firmware;
   int reports_seen;
   int rejoin_pending[$];
   bit probe_disabled_arm;
+  int stale_reports;
 
   // A change without a fault, on request, with the tables computed again
   bit refresh_pending;
@@ -1137,25 +1138,37 @@ class kz_firmware;
     r.excluded = 0;
   endtask
 
-  // Fault reports at the firmware's node
-  function void learn_report(kz_fw_message message);
+  // Fault reports at the firmware's node. Two reports of one port can arrive in either order,
+  // because a report sent before its router's first commit is ejected there and forwarded hop
+  // by hop. Firmware therefore learns the port's present state from the reporter's LINK_STATUS
+  // and takes the report only as the cue to look.
+  task learn_report(kz_fw_message message);
     int node = message.report_node();
     int port = message.report_port();
+    int peer;
+    bit sending = 0;
     reports_seen++;
     if (view == null) return;
-    if (view.neighbour(node, port) < 0) begin
+    peer = view.neighbour(node, port);
+    if (peer < 0) begin
       fail($sformatf("fault report from %03h names port %0d", node, port));
       return;
     end
-    if (message.kind() == kz_pkg::ReportLinkDown && view.link_ok(node, port)) begin
+    if (routers.exists(node) && !unreachable(node)) begin
+      bit [31:0] status;
+      read_reg(node, routers[node].apb, kz_pkg::RegLinkStatus, status);
+      sending = status[8+port-1];
+    end
+    if (message.kind() != (sending ? kz_pkg::ReportLinkUp : kz_pkg::ReportLinkDown)) stale_reports++;
+    if (!sending && view.link_ok(node, port)) begin
       view.fail_link(node, port);
       pending_faults = 1;
-    end else if (message.kind() == kz_pkg::ReportLinkUp && view.channel_failed(node, port)) begin
+    end else if (sending && view.channel_failed(node, port) && view.alive(node) && view.alive(peer)) begin
       view.restore_link(node, port);
       pending_faults = 1;
     end
     last_report_cycle = message.cycle;
-  endfunction
+  endtask
 
   // A router whose every link is reported down is probed. A router that is in reset or
   // disabled was reset.

@@ -393,8 +393,9 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     if (!faults && scoreboard.lost != 0)
       kz_tb_pkg::tb_error($sformatf("%0d packets lost without a fault", scoreboard.lost));
     fw.stop = 1;
-    $display("firmware: %0d changes, %0d drain passes, %0d failed checks, %0d reports, %0d forwarded",
-             fw.changes_done, fw.drain_passes, fw.drain_checks_failed, fw.reports_seen, fw.forwarded);
+    $display("firmware: %0d changes, %0d drain passes, %0d failed checks, %0d reports (%0d not matching the port's state when read), %0d forwarded",
+             fw.changes_done, fw.drain_passes, fw.drain_checks_failed, fw.reports_seen,
+             fw.stale_reports, fw.forwarded);
   endtask
 
   task traffic(int load, int ready = 100, int gaps = 0);

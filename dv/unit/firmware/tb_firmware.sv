@@ -48,6 +48,9 @@ package tb_firmware_pkg;
     // A router held in reset for good gives no answer
     bit held;
 
+    // Ports sending, as LINK_STATUS shows them
+    bit [5:0] sending = '1;
+
     function new(fake_log log = null, int id = 0);
       this.log = log;
       this.id = id;
@@ -138,6 +141,7 @@ package tb_firmware_pkg;
         kz_pkg::RegTableData: data = 32'(stored(table_bank, table_index));
         kz_pkg::RegBitmapData: data = bitmap[bitmap_index];
         kz_pkg::RegCtrl: data = 32'(enable_reg);
+        kz_pkg::RegLinkStatus: data = {18'b0, sending, 2'b0, sending};
         kz_pkg::RegBankStatus:
           data = {7'b0, region[1], epoch[1], 2'b0, state[1], 7'b0, region[0], epoch[0], 2'b0, state[0]};
         kz_pkg::RegDrain0, kz_pkg::RegDrain1: begin
@@ -1219,6 +1223,7 @@ module tb_firmware;
       flit[51:48] = kz_pkg::ReportLinkDown;
       flit[54:52] = 3'(kz_topology::opposite(port));
       flit[66:55] = 12'(peer);
+      regs[peer].sending[kz_topology::opposite(port)-1] = 0;
       regs[home].rx.push_back(flit);
     end
     firmware.service_mailbox(home);
@@ -1275,11 +1280,21 @@ module tb_firmware;
     flit[51:48] = kz_pkg::ReportLinkDown;
     flit[54:52] = 3'(kz_pkg::PortXPlus);
     flit[66:55] = 12'(reporter);
+    regs[reporter].sending[kz_pkg::PortXPlus-1] = 0;
     regs[home].rx.push_back(flit);
     firmware.service_mailbox(home);
     check(regs[home].rx.size() == 0, "report popped");
     check(!firmware.view.link_ok(reporter, kz_pkg::PortXPlus) && firmware.pending_faults &&
           firmware.reports_seen == 1, "link-down report learned");
+
+    // A late link-up report of the same port, while LINK_STATUS shows it down, changes nothing
+    flit[51:48] = kz_pkg::ReportLinkUp;
+    firmware.pending_faults = 0;
+    regs[home].rx.push_back(flit);
+    firmware.service_mailbox(home);
+    check(!firmware.view.link_ok(reporter, kz_pkg::PortXPlus) && !firmware.pending_faults &&
+          firmware.stale_reports == 1, "stale link-up report not believed");
+    flit[51:48] = kz_pkg::ReportLinkDown;
     begin
       kz_fw_tables learned = firmware.compute();
       foreach (net.nodes[j])
@@ -1317,8 +1332,8 @@ module tb_firmware;
     flit[47:0] = header;
     regs[far_node].rx.push_back(flit);
     firmware.service_mailbox(far_node);
-    check(firmware.inbox.size() == 2 && firmware.inbox[1].serial() == 7 &&
-          firmware.inbox[1].origin() == reporter && firmware.inbox[1].node == far_node,
+    check(firmware.inbox.size() == 3 && firmware.inbox[2].serial() == 7 &&
+          firmware.inbox[2].origin() == reporter && firmware.inbox[2].node == far_node,
           "message delivered with its serial and origin");
     check(regs[far_node].tx_sent.size() == 0, "nothing forwarded from the destination");
   endtask
