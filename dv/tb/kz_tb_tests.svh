@@ -306,8 +306,10 @@ class kz_tb_tests;
   // to its X+ neighbour N. The escape run sends from S's Y- neighbour P to N with a hop budget of
   // 1 and P's X+ link down, so every packet comes to S on the adaptive lane, is recovered there
   // and crosses S to N on the escape lane. Five-flit packets keep N's escape egress buffer from
-  // setting the pace.
+  // setting the pace. With +check=0 the run only measures, for make perf, and the comparison is
+  // left to the make test-net entries.
   task lane_rate();
+    bit checked = plusarg("check", 1) != 0;
     int lane = plusarg("lane", 0);
     int latency = plusarg("link_latency", 6);
     int length = plusarg("length", lane == int'(kz_pkg::LaneEscape) ? 5 : 9);
@@ -348,7 +350,9 @@ class kz_tb_tests;
     $display("RESULT lane_rate lane %0s link_latency %0d packet_flits %0d rate %0.3f depth %0d loop_2L+6 %0d expected %0.3f loop_at_this_rate %0.1f",
              lane == int'(kz_pkg::LaneEscape) ? "escape" : "adaptive", latency, length, rate, depth,
              loop, expected, rate > 0.0 ? depth / rate : 0.0);
-    if (rate < expected - 0.01)
+    if (!checked)
+      $display("lane_rate: measurement run, the rate is not compared with %0.3f", expected);
+    else if (rate < expected - 0.01)
       kz_tb_pkg::tb_error($sformatf("lane_rate: %0.3f flits per cycle on the link, expected %0d/%0d = %0.3f",
                                     rate, depth, loop, expected));
 

@@ -142,10 +142,10 @@ NET_PERF_RUNS += $(NET_PERF_RUNS_EPOCH)
 NET_PERF_RUNS += fault_target node_death fault_sequence
 NET_PERF_RUNS += lane_rate_adaptive_l6 lane_rate_adaptive_l4 lane_rate_escape_l6 lane_rate_escape_l4
 NET_PERF_SIM_fault_sequence := sim 2d 90 +test=fault_sequence
-NET_PERF_SIM_lane_rate_adaptive_l6 := sim 2d 92 +test=lane_rate +lane=0 +link_latency=6
-NET_PERF_SIM_lane_rate_adaptive_l4 := sim 2d 93 +test=lane_rate +lane=0 +link_latency=4
-NET_PERF_SIM_lane_rate_escape_l6 := sim 2d 94 +test=lane_rate +lane=1 +link_latency=6
-NET_PERF_SIM_lane_rate_escape_l4 := sim 2d 96 +test=lane_rate +lane=1 +link_latency=4
+NET_PERF_SIM_lane_rate_adaptive_l6 := sim 2d 92 +test=lane_rate +check=0 +lane=0 +link_latency=6
+NET_PERF_SIM_lane_rate_adaptive_l4 := sim 2d 93 +test=lane_rate +check=0 +lane=0 +link_latency=4
+NET_PERF_SIM_lane_rate_escape_l6 := sim 2d 94 +test=lane_rate +check=0 +lane=1 +link_latency=6
+NET_PERF_SIM_lane_rate_escape_l4 := sim 2d 96 +test=lane_rate +check=0 +lane=1 +link_latency=4
 NET_PERF_SIM_fault_target := sim 3d 50 +test=fault_target +load=300 +cycles=6000
 NET_PERF_SIM_node_death := sim 3d 51 +test=fault_target +dead_node=1 +load=300 +cycles=6000
 NET_PERF_SIM_throughput := sim 3d 31 +test=throughput +load_first=100 +load_step=100 +load_last=1200
