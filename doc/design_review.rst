@@ -10,7 +10,9 @@ it. A test name is given only where that test exists and exercises the case, a
 proof is named by its job in ``make formal``, and a cover that is only
 reasoning is marked as such. Rows D1 to D3 were found in network test runs of
 the link-fault and reconfiguration work. That work has not had a separate
-review of its plan.
+review of its plan. Rows E1 to E4 come from a review of the handback of waiting
+adaptive heads and the shorter credit loop, made by a reviewer who had only the
+requirements and the changed documents.
 
 .. list-table::
    :header-rows: 1
@@ -217,8 +219,9 @@ review of its plan.
        right after enable come back as lost escape paths.
      - An adaptive head with no live output keeps its minimal set (or its empty
        detour set) and waits like any blocked head, so it leaves when a link
-       comes up or recovers at the threshold. Only escape and control heads are
-       handed back to route compute when every candidate is dead.
+       comes up or recovers at the threshold. A head whose route was computed
+       with live ports and whose last live port then drops is handed back to
+       route compute (row E1 onwards).
      - Network test ``reset_traffic``; allocator unit test ``unit_allocator``
        (dead adaptive head waits)
    * - D2
@@ -238,3 +241,54 @@ review of its plan.
        live epoch starts local traffic after the commit.
      - Network test ``reset_one`` (a beat offered in the first cycle after
        reset)
+   * - E1
+     - High
+     - A head recovered by the hop budget waits on the escape lane, its port
+       drops and it is handed back. Rechecking the budget would recover it a
+       second time, count it twice in its bank and leave that bank's count at
+       one for ever, so no retire is accepted again.
+     - Route compute checks the bound flag before the hop budget, so a bound
+       adaptive-lane head always asks for its escape route in its own bank.
+       The design already did this, and the microarchitecture's list of rules
+       now has the same order.
+     - Input port unit test ``unit_input_port`` (a recovered head routed again
+       asks with its bank's epoch) and network test ``fault_flap``. The
+       budget case followed by a drain check has no test of its own.
+   * - E2
+     - Medium
+     - Inside a fault region a head with the detour route {Y+} is handed back
+       when Y+ drops. Its new detour answer, masked by the live links, is empty,
+       and an empty set is never handed back, so the head cannot use Y+ when it
+       returns and waits for the deadlock detector. With a threshold of 0 it
+       never leaves.
+     - None in this release. An empty detour set waits for the deadlock
+       detector as it does at the first route compute, and a threshold of 0
+       disables recovery, so it is documented as a configuration that can hang
+       inside a fault region. Keeping the unmasked detour mask as a parked
+       route would remove it (listed in the known issues).
+     - Reasoning only, no test.
+   * - E3
+     - Low
+     - The credit loop was one cycle longer than the plan, 2L + 7 for a head
+       routed without a table, so the adaptive lane of a 6-cycle link ran at
+       16/19 of the link.
+     - An input lane that owes no other credit returns the credit of a popped
+       flit in the pop cycle. The loops are now 2L + 5 for a body flit, 2L + 6
+       for a head routed without a table and 2L + 7 for a head that needs a
+       lookup, given in the interface specification with the rates they allow.
+     - Input port unit test ``unit_input_port`` (credit cycle of a head, of
+       streaming packets and after a rise); network tests ``back_to_back``,
+       ``lane_rate_adaptive_l4``, ``lane_rate_adaptive_l6`` and
+       ``lane_rate_escape_l6``
+   * - E4
+     - Medium
+     - An adaptive head routed to X+ alone waits for a credit, and X+ drops
+       while Y+, also minimal, is up. The head waited for the blocked-head
+       threshold and then left on the escape lane.
+     - Every routed head without an output lane whose ports are all dead is
+       handed back to route compute, except heads for port 0, parked routes
+       and empty detour sets. A head that keeps a live port keeps its route
+       and leaves by it.
+     - Allocator unit test ``unit_allocator`` and input port unit test
+       ``unit_input_port`` (handback when the last live port drops); network
+       test ``reroute_waiting_head``

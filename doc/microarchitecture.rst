@@ -407,10 +407,12 @@ the pipeline table. The candidate is decided in this order:
    control lane, unbound and without a lookup. When that port's ``tx_live`` is
    low, or ``nbr_port`` names no network port, the route is {port 0,
    ``to_local``, ``eject``, lost escape path} on the control lane.
-4. An adaptive head with ``hops >= hop_budget`` (budget not 0) asks for
-   ``LookupRecover``.
-5. An adaptive head that is bound, which means it was recovered before and was
+4. An adaptive head that is bound, which means it was recovered before and was
    handed back, asks for ``LookupEscape`` on its bank and keeps the escape lane.
+   This goes before the hop budget, so a head recovered by the budget is never
+   recovered and counted in its bank a second time.
+5. An adaptive head with ``hops >= hop_budget`` (budget not 0) asks for
+   ``LookupRecover``.
 6. An adaptive head asks for ``LookupDetour`` while the region flag is set.
 7. Any other adaptive head takes every minimal port that is live, on the
    adaptive lane, without a lookup. With no live minimal port it takes the
