@@ -62,6 +62,7 @@ class kz_tb_apb extends kz_apb_port;
     slverr = vif.apb_rsp.pslverr === 1'b1;
     if (write && addr == kz_pkg::RegBankCmd && wdata[1:0] == 2'(kz_pkg::BankCmdCommit) && !slverr)
       committed[node] = 1;
+    if (kz_tb_pkg::coverage != null) kz_tb_pkg::coverage.apb_access(node, write, addr, write ? wdata : rdata, slverr);
     if (!slverr) snoop(write, addr, write ? wdata : rdata);
     vif.apb_req <= '0;
     last_end = $time;

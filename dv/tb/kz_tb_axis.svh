@@ -59,6 +59,7 @@ class kz_tb_ingress;
   // Once per cycle, just after the clock edge
   task step(kz_tb_scoreboard scoreboard, int unsigned cycle);
     kz_pkg::kz_axis_in_req_t req;
+    if (kz_tb_pkg::coverage != null) kz_tb_pkg::coverage.ingress_cycle(node, vif.rst_n !== 1'b1, valid, beat == 0, current != null && current.reinject, vif.ingress_rsp.tready === 1'b1);
 
     // A packet cut by a reset is lost with the router; one not started is sent later
     if (vif.rst_n !== 1'b1) begin

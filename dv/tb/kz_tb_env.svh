@@ -58,6 +58,7 @@ class kz_tb_env;
     net = kz_tb_pkg::net_vif;
     scoreboard = new(topo, topo.nodes);
     kz_tb_pkg::scoreboard = scoreboard;
+    kz_tb_pkg::coverage = new();
     apb = new[count];
     ingress = new[count];
     egress = new[count];

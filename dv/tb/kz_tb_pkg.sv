@@ -39,6 +39,7 @@ package kz_tb_pkg;
   `include "kz_firmware.svh"
   `include "kz_route_model.svh"
   `include "kz_tb_packet.svh"
+  `include "kz_tb_coverage.svh"
   `include "kz_tb_apb.svh"
   `include "kz_tb_axis.svh"
   `include "kz_tb_scoreboard.svh"

@@ -535,6 +535,7 @@ class kz_tb_scoreboard;
         dead_drops++;
         dead_drops_at[packet.at_node]++;
         expect_count(packet.at_node, ExpectDeadDest, 1, 1);
+        if (kz_tb_pkg::coverage != null) kz_tb_pkg::coverage.drop(CoverDeadAtIngress, int'(kz_pkg::LaneAdaptive));
         forget_control(packet.id);
         lost_ids[packet.id] = 1;
         packets.delete(packet.id);
@@ -698,6 +699,7 @@ class kz_tb_scoreboard;
       check_hop(index, port, flit, id, cycle);
       if (!packets.exists(id)) return;
       count_drain(node, link_end, id, 0, was_broken);
+      if (kz_tb_pkg::coverage != null) kz_tb_pkg::coverage.drop(CoverDrainHeadInRegister, lane);
       mark_broken(id, 1'b1);
       drain_id[link_end][lane] = flit.tail ? 0 : id;
       drain_beat[link_end][lane] = 1;
@@ -751,6 +753,7 @@ class kz_tb_scoreboard;
       return;
     end
     if (flit.head) begin
+      if (kz_tb_pkg::coverage != null) kz_tb_pkg::coverage.link_head(peer, flit);
       recv_id[link_end][lane] = flit.tail ? 0 : id;
       recv_beat[link_end][lane] = 1;
       if (packets.exists(id) && packets[id].at_node == peer) begin
@@ -802,6 +805,7 @@ class kz_tb_scoreboard;
     while (flight_id[link_end].size() > 0) begin
       int unsigned id = flight_id[link_end].pop_front();
       int beat = flight_beat[link_end].pop_front();
+      if (kz_tb_pkg::coverage != null && beat == 0 && packets.exists(id)) kz_tb_pkg::coverage.cut(packets[id].in_lane, 0, packets[id].length);
       mark_broken(id, beat == 0);
     end
     for (int lane = 0; lane < kz_pkg::NumLanes; lane++) begin
@@ -814,6 +818,7 @@ class kz_tb_scoreboard;
         expect_count(peer, ExpectTruncate, 1, 1);
       end
       if (!packets.exists(id)) continue;
+      if (kz_tb_pkg::coverage != null) kz_tb_pkg::coverage.cut(lane, recv_beat[link_end][lane], packets[id].length);
       mark_broken(id, 1'b0);
       begin
         if (recv_beat[link_end][lane] < fates[id].cut_beat) fates[id].cut_beat = recv_beat[link_end][lane];
@@ -839,6 +844,7 @@ class kz_tb_scoreboard;
       open_id[link_end][lane] = 0;
       if (!packets.exists(id) && !lost_length.exists(id)) continue;
       count_drain(node, link_end, id, open_beat[link_end][lane], open_broken[link_end][lane]);
+      if (kz_tb_pkg::coverage != null) kz_tb_pkg::coverage.drop(CoverDrain, lane);
       mark_broken(id, 1'b0);
       drain_id[link_end][lane] = id;
       drain_beat[link_end][lane] = open_beat[link_end][lane];
@@ -1220,6 +1226,7 @@ class kz_tb_scoreboard;
       timeouts++;
       timeouts_at[node]++;
       expect_count(node, ExpectTimeout, 1, 1);
+      if (kz_tb_pkg::coverage != null) kz_tb_pkg::coverage.drop(CoverTimeout, packet.in_lane);
     end else begin
       bit [20:0] legal = eject_set(node, packet);
       if (legal[2:0] == '0)
@@ -1235,6 +1242,7 @@ class kz_tb_scoreboard;
       lost_paths++;
       ejections_at[node]++;
       expect_count(node, ExpectEject, 1, 1);
+      if (kz_tb_pkg::coverage != null) kz_tb_pkg::coverage.drop(CoverLostPath, packet.in_lane);
     end
     for (int beat = 0; beat < users.size(); beat++)
       if (users[beat].control || users[beat].reinject != users[0].reinject ||
@@ -1348,6 +1356,7 @@ class kz_tb_scoreboard;
                                header.eject_cause, node));
     endcase
 
+    if (kz_tb_pkg::coverage != null) kz_tb_pkg::coverage.control(data, node == packet.dest, packet.neighbour, is_report(data));
     packet.state = header.eject_cause == kz_pkg::EjectNone ? PacketDelivered : PacketEjected;
     packet.deliver_cycle = cycle;
     mailbox_delivered++;
@@ -1470,6 +1479,7 @@ class kz_tb_scoreboard;
         end
       end else if (fate.to_dead) begin
         dead_losses++;
+        if (kz_tb_pkg::coverage != null) kz_tb_pkg::coverage.drop(CoverDeadInNetwork, packet.in_lane);
         expect_count(at, ExpectDeadDest, 0, 1);
         if (drained_here) begin
           expect_count(at, ExpectDrain, 0, 1);
