@@ -7,6 +7,7 @@ package kz_tb_pkg;
 
   typedef class kz_tb_scoreboard;
   typedef class kz_tb_tests_epoch;
+  typedef class kz_tb_tests_cover;
 
   // Set by the top before the environment is built
   virtual kz_tb_node_if node_vif[MaxNodes];
@@ -47,5 +48,6 @@ package kz_tb_pkg;
   `include "kz_tb_tests.svh"
   `include "kz_tb_tests_fault.svh"
   `include "kz_tb_tests_epoch.svh"
+  `include "kz_tb_tests_cover.svh"
 
 endpackage

@@ -31,6 +31,7 @@ class kz_tb_tests;
       "link_skew": link_skew();
       "throughput": throughput();
       "speed": speed();
+      "cover_bank_commands", "cover_mailbox_events": begin kz_tb_tests_cover cover_tests = new(env); cover_tests.run_cover(name); end
       default: begin
         kz_tb_tests_epoch epoch_tests = new(env);
         bit found;
