@@ -682,10 +682,39 @@ Registers
 The APB4 slave decodes a 12-bit byte address. Every access takes two cycles
 except bank commands and the table and bitmap data ports, which add wait states.
 PSTRB and PPROT are ignored, so every write stores a whole word. A write to a
-read-only register is ignored and a read of a write-only register returns 0,
-both without PSLVERR. A refused access answers PSLVERR and changes nothing.
-PREADY is low while the router is in reset, and an access whose setup phase is in the first cycle after reset
-completes normally.
+read-only register and a read of a write-only register do not answer PSLVERR. A
+refused access answers PSLVERR and changes nothing. PREADY is low while the
+router is in reset, and an access whose setup phase is in the first cycle after
+reset completes normally.
+
+The timing rules below count from the access cycle, the cycle in which PREADY is
+high and the access completes. For an access without wait states it is the
+first cycle with PENABLE set.
+
+The access column uses the types below. The data ports ``TABLE_DATA`` and
+``BITMAP_DATA`` read and write the entry at their index instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Read
+     - Write
+   * - RO
+     - the value
+     - ignored
+   * - RW
+     - the fields as last written, or their reset values
+     - stores the fields
+   * - WO
+     - 0
+     - acts as the field description says
+   * - WC
+     - the count, with no side effect
+     - any write clears the counter
+   * - W1C
+     - the value
+     - a 1 clears that bit, a 0 leaves it
 
 .. list-table::
    :header-rows: 1
@@ -765,7 +794,7 @@ completes normally.
    * - 0x034
      - ``TABLE_DATA``
      - RW
-     -
+     - unknown
      - [17:12] detour, [11:6] up, [5:0] down
    * - 0x038
      - ``BITMAP_ADDR``
@@ -821,72 +850,72 @@ completes normally.
      - any write removes the oldest received flit
    * - 0x080
      - ``CNT_DEAD_DEST``
-     - RC
+     - WC
      - 0
      - packets discarded for a dead destination (input ports and ingress)
    * - 0x084
      - ``CNT_BAD_INJECT``
-     - RC
+     - WC
      - 0
      - packets dropped or cut at ingress
    * - 0x088
      - ``CNT_POISON``
-     - RC
+     - WC
      - 0
      - poisoned packets discarded at egress
    * - 0x08C
      - ``CNT_RECOVER_BLOCKED``
-     - RC
+     - WC
      - 0
      - recoveries after the blocked-head threshold
    * - 0x090
      - ``CNT_RECOVER_HOPS``
-     - RC
+     - WC
      - 0
      - recoveries after the hop budget
    * - 0x094
      - ``CNT_EJECT``
-     - RC
+     - WC
      - 0
      - heads ejected with the lost escape path cause
    * - 0x098
      - ``CNT_LINK_ERROR``
-     - RC
+     - WC
      - 0
      - link protocol errors
    * - 0x09C
      - ``CNT_TRUNCATE``
-     - RC
+     - WC
      - 0
      - packets closed with a poisoned tail when a port stopped receiving
    * - 0x0A0
      - ``CNT_DRAIN``
-     - RC
+     - WC
      - 0
      - packets drained at output ports
    * - 0x0A4
      - ``CNT_DRAIN_FLIT``
-     - RC
+     - WC
      - 0
      - flits discarded by drain
    * - 0x0A8
      - ``CNT_TIMEOUT``
-     - RC
+     - WC
      - 0
      - escape and control heads ejected by the escape timeout
    * - 0x0AC
      - ``CNT_REINJECT``
-     - RC
+     - WC
      - 0
      - reinjected packets written at ingress
    * - 0x0B0
      - ``CNT_MAILBOX``
-     - RC
+     - WC
      - 0
      - control flits pushed into the mailbox receive FIFO
    * - 0x0C0
      - ``EVENT_STATUS``
-     - RW
+     - RO, W1C
      - 0
      - [4:0] entries in the event FIFO (read only), [8] overflow (sticky,
        write 1 to clear)
@@ -897,7 +926,7 @@ completes normally.
      - oldest event entry, 0 when empty. A read removes the entry.
    * - 0x0D0
      - ``IRQ_STATUS``
-     - RW1C
+     - RO, W1C
      - 0
      - [0] event FIFO not empty, [1] mailbox receive FIFO not empty, [2] error
        (sticky, write 1 to clear). Bits 0 and 1 follow their FIFOs and cannot
@@ -1100,8 +1129,8 @@ dropped and sets the overflow bit of ``EVENT_STATUS``, unless ``EVENT_DATA`` is
 read in that cycle, in which case it is stored. Overflow stays set until it is
 written with 1, and a drop in the cycle of that write sets it again.
 
-``irq_o`` is the OR of ``IRQ_STATUS`` and ``IRQ_ENABLE``, registered, and
-follows them one cycle later. The event and mailbox bits of ``IRQ_STATUS`` are
+``irq_o`` is the OR over the three bits of ``IRQ_STATUS`` AND ``IRQ_ENABLE``,
+registered, and follows them one cycle later. The event and mailbox bits of ``IRQ_STATUS`` are
 levels that follow their FIFOs. The error bit is set two cycles after an event
 FIFO drop, a link protocol error or a refused ``BANK_CMD`` write, and stays set
 until it is written with 1. A new error wins over a clearing write in the same
