@@ -2,7 +2,7 @@
 
 class kz_tb_tests_cover extends kz_tb_tests_epoch;
   // Banks of the router under test as the command table of the specification leaves them
-  int  expected_state[2];
+  kz_pkg::bank_state_e expected_state[2];
   int  expected_epoch[2];
   bit  expected_enable;
   int  under_test;
@@ -22,7 +22,7 @@ class kz_tb_tests_cover extends kz_tb_tests_epoch;
   endtask
 
   // Bank model
-  function bit accepts(int code, int bank, int epoch);
+  function bit accepts(kz_pkg::bank_cmd_e code, int bank, int epoch);
     case (code)
       kz_pkg::BankCmdArm:
         return expected_enable && expected_state[bank] == kz_pkg::BankFree &&
@@ -35,7 +35,7 @@ class kz_tb_tests_cover extends kz_tb_tests_epoch;
     endcase
   endfunction
 
-  function void apply(int code, int bank, int epoch);
+  function void apply(kz_pkg::bank_cmd_e code, int bank, int epoch);
     case (code)
       kz_pkg::BankCmdArm: begin
         expected_state[bank] = kz_pkg::BankLoaded;
@@ -54,8 +54,8 @@ class kz_tb_tests_cover extends kz_tb_tests_epoch;
   endfunction
 
   // One bank command against the model, then BANK_STATUS against the model
-  task send_command(int code, int bank, int epoch = 0);
-    bit [31:0] word = 32'((int'(region) << 12) | ((epoch & 15) << 8) | ((bank & 1) << 4) | code);
+  task send_command(kz_pkg::bank_cmd_e code, int bank, int epoch = 0);
+    bit [31:0] word = 32'((int'(region) << 12) | ((epoch & 15) << 8) | ((bank & 1) << 4) | int'(code));
     bit [31:0] status;
     bit slverr;
     bit expected = accepts(code, bank, epoch);
@@ -69,7 +69,7 @@ class kz_tb_tests_cover extends kz_tb_tests_epoch;
     if (!slverr) apply(code, bank, epoch);
     env.apb[i].read_checked(kz_pkg::RegBankStatus, status);
     for (int b = 0; b < 2; b++) begin
-      bit wrong_state = int'(status[16*b+:2]) != expected_state[b];
+      bit wrong_state = status[16*b+:2] != expected_state[b];
       bit wrong_epoch = expected_state[b] != kz_pkg::BankFree && int'(status[16*b+4+:4]) != expected_epoch[b];
       if (wrong_state || wrong_epoch)
         kz_tb_pkg::tb_error($sformatf("BANK_STATUS %08h at %03h after command %0d bank %0d, expected bank %0d state %0d epoch %0d",
@@ -166,6 +166,7 @@ class kz_tb_tests_cover extends kz_tb_tests_epoch;
     env.wait_cycles(8);
     send_command(kz_pkg::BankCmdArm, 0, env.epoch + 2);
     send_command(kz_pkg::BankCmdCommit, 1);
+    send_command(kz_pkg::BankCmdNone, 0);
     set_enable(1);
     env.wait_links();
     fw.load_bank(under_test, env.apb[i], env.tables, 0, 1);
