@@ -408,6 +408,13 @@ class kz_tb_coverage;
     cg_cut.sample(lane, beat == 0 ? 0 : beat == length - 1 ? 2 : 1);
   endfunction
 
+  // A head on the sender's pins in the cycle its link fell never entered the link, and the
+  // rest of its packet is drained behind it
+  function void head_at_drop(int lane);
+    cg_cut.sample(lane, 0);
+    drop(CoverDrainHeadInRegister, lane);
+  endfunction
+
   function void drop(kz_tb_cover_cause_e cause, int lane);
     cg_drop.sample(int'(cause), lane);
   endfunction

@@ -618,6 +618,7 @@ class kz_tb_scoreboard;
       check_hop(index, port, flit, id, cycle);
       open_id[link_end][lane] = flit.tail ? 0 : id;
       open_beat[link_end][lane] = 1;
+      if (kz_tb_pkg::coverage != null && !entered) kz_tb_pkg::coverage.head_at_drop(lane);
       carry_flit(link_end, id, 0, entered);
       return;
     end
@@ -634,6 +635,7 @@ class kz_tb_scoreboard;
       check_body(node, port, id, beat, flit);
       open_beat[link_end][lane] = beat + 1;
       if (flit.tail) open_id[link_end][lane] = 0;
+      if (kz_tb_pkg::coverage != null && !entered && packets.exists(id)) kz_tb_pkg::coverage.cut(lane, beat, packets[id].length);
       carry_flit(link_end, id, beat, entered);
     end
   endfunction
@@ -1487,6 +1489,7 @@ class kz_tb_scoreboard;
         end
       end else if (drained_here) begin
         hidden_drains++;
+        if (kz_tb_pkg::coverage != null) kz_tb_pkg::coverage.drop(CoverDrainHeadInRegister, packet.in_lane);
         hidden_per_drop[fate.exposed_drop] = hidden_per_drop.exists(fate.exposed_drop) ?
             hidden_per_drop[fate.exposed_drop] + 1 : 1;
         expect_count(at, ExpectDrain, 1, 1);
