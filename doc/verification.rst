@@ -1,0 +1,292 @@
+Kolwezi-RTR verification
+========================
+
+The router is verified in simulation against models written from the
+Kolwezi-RTR interface specification. The hardest units have testbenches of
+their own, and the whole router is tested as a network of routers joined by
+link models, with a scoreboard that follows every packet from injection to
+delivery or to a drop whose cause the model accepts. Tests are self-checking,
+directed or constrained-random on fixed seeds, and run with the RTL's
+assertions on. The team simulator runs every test in CI. Verilator runs the
+same testbench for line, branch and cover-point coverage.
+
+Unit testbenches
+----------------
+
+Each unit testbench is one top module in ``dv/unit/NAME`` with its own file
+list, and runs as ``make build/results/unit_NAME.result``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Testbench
+     - Unit under test
+     - Checked against
+   * - ``input_port``
+     - input port: a network port, the local port and a network port of the
+       reduced build side by side
+     - a model of the link partner, the allocator and the lookup
+   * - ``route_minimal``
+     - minimal torus directions
+     - a walk around each ring
+   * - ``route_lookup``
+     - lookup pipeline with both table banks
+     - a reference model of the lookup rules
+   * - ``allocator``
+     - VC and switch allocator, deadlock detector
+     - a reference model of the allocation rules
+   * - ``output_port``
+     - crossbar and output ports, drain
+     - a far-end model of the credits
+   * - ``reconfig``
+     - reconfiguration controller, banks and resident counts
+     - a model of the bank commands and counting rules
+   * - ``mailbox``
+     - mailbox sends, fault reports, receive FIFO and its credits
+     - a model of the mailbox rules
+   * - ``local_if``
+     - ingress and egress
+     - an ingress model fed with every accepted beat, with the throttle gap
+   * - ``regs``
+     - APB4 registers, counters, event FIFO, interrupt
+     - a model of the register map and of the counter and event timing
+   * - ``firmware``
+     - the network testbench's topology, firmware and route model classes
+     - a register block as the specification gives it, the worked example, and
+       independent searches of distances and up*/down* routes
+
+Network testbench
+-----------------
+
+``tb_network`` instantiates a torus of routers (4x4x1 with the z links absent,
+or 4x4x4) joined by link models of 4 to 6 cycles per direction. The link models
+can drop a link at a given flit, skew the two ends' ``link_up`` by up to 8
+cycles and hold a link down. The classes in ``dv/tb`` are plain SystemVerilog
+classes joined by virtual interfaces.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Role
+   * - ``kz_topology``
+     - nodes, links, failed links and dead nodes of the network
+   * - ``kz_firmware``, ``kz_fw_tables``
+     - table firmware: BFS tree, up*/down* and detour tables, bank commands,
+       epoch changes with the drain check, rejoin, mailbox service
+   * - ``kz_route_model``
+     - the transaction-level model: the legal set of (port, lane) pairs of a
+       head at each hop
+   * - ``kz_tb_apb``, ``kz_tb_ingress``, ``kz_tb_egress``
+     - APB4 master, AXI4-Stream driver with reinjection storage, egress
+       monitor with random backpressure
+   * - ``kz_tb_scoreboard``
+     - follows every packet over each hop, checks the hop against the model,
+       the header, the body, the epoch and the up*/down* order, predicts the
+       drop counters, and explains every loss by a fault
+   * - ``kz_tb_coverage``
+     - the cover points below
+   * - ``kz_tb_env``
+     - agents, bring-up, traffic and the end-of-test checks (drain, credits,
+       counters)
+   * - ``kz_tb_tests``, ``kz_tb_tests_fault``, ``kz_tb_tests_epoch``,
+       ``kz_tb_tests_cover``
+     - the tests, selected with ``+test=NAME``
+
+The network testbench has these builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Network
+     - Router options
+   * - ``2d``
+     - 4x4x1
+     - full
+   * - ``3d``
+     - 4x4x4
+     - full
+   * - ``nodetour``
+     - 4x4x1
+     - no detour table
+   * - ``norelay``
+     - 4x4x1
+     - no control relay
+   * - ``randinit``
+     - 4x4x1
+     - full, every register from a random value
+   * - ``single``
+     - one router
+     - full, for the speed measurement only
+
+Tests by feature
+----------------
+
+``make test-net`` runs the CI tests, ``make test-net-long`` the longer runs,
+both in the team simulator. A test named ``nodetour_X`` or ``norelay_X`` runs
+test ``X`` on that build, and ``X_3d`` runs it on 4x4x4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - CI tests
+     - Longer runs
+   * - Routing, delivery, no fault
+     - ``smoke``, ``uniform``, ``random_init``, ``uniform_3d``,
+       ``nodetour_smoke``, ``norelay_smoke``, ``norelay_uniform``
+     - ``uniform_3d_long``
+   * - Fault regions, detour tables, the worked example
+     - ``uniform_fault``, ``worked_example``, ``worked_example_d2``,
+       ``nodetour_uniform``, ``nodetour_worked_example``, ``latency_region``
+     - ``uniform_3d_fault``
+   * - Dead nodes
+     - ``dead_node``, ``dead_node_runtime``
+     - ``dead_node_runtime_3d``
+   * - Latency and rate
+     - ``latency``, ``back_to_back``
+     - ``latency_3d``
+   * - Recovery by threshold and hop budget
+     - ``recovery``, ``region_one_flit``
+     - ``recovery_3d``
+   * - Link faults at run time
+     - ``fault_drop_adaptive``, ``fault_drop_adaptive_l6``,
+       ``fault_drop_escape``, ``fault_head``, ``fault_control``,
+       ``fault_recovering``, ``fault_flap``, ``fault_flap_seed102``,
+       ``link_skew``, ``fault_target_2d``
+     - ``fault_drop_3d``, ``fault_drop_escape_3d``, ``fault_target_3d``,
+       ``link_skew_3d``
+   * - Resets
+     - ``reset_traffic``, ``reset_one``
+     - ``reset_traffic_3d``, ``reset_one_3d``
+   * - Epoch changes
+     - ``epoch_switch``, ``epoch_second_fault``, ``epoch_root_fault``,
+       ``epoch_overlap``, ``two_epoch_ring``, ``nodetour_epoch_switch``,
+       ``nodetour_epoch_second_fault``, ``nodetour_two_epoch_ring``,
+       ``norelay_epoch_switch``, ``norelay_epoch_second_fault``
+     - ``epoch_switch_3d``, ``epoch_second_fault_3d``,
+       ``epoch_root_fault_3d``, ``two_epoch_ring_3d``
+   * - Counterexamples of the epoch models
+     - ``stale_arm_after_reset``, ``unbound_head_at_rejoin``,
+       ``reset_between_drain_reads``, ``retire_same_cycle_as_head``,
+       ``arm_while_head_waits_for_route``, ``link_drop_during_drain``,
+       ``commit_while_recovering_head_waits``,
+       ``norelay_stale_arm_after_reset``,
+       ``norelay_retire_same_cycle_as_head``
+     - ``stale_arm_after_reset_3d``
+   * - Control messages, mailbox, interrupt
+     - ``control_messages``, ``norelay_control_messages``, ``irq_service``,
+       ``norelay_irq_service``
+     - ``control_messages_3d``, ``norelay_control_messages_long``
+   * - Local interface: backpressure, throttling, reinjection
+     - ``egress_backpressure``, ``epoch_throttle``, ``reinject_load``
+     - ``epoch_throttle_3d``, ``reinject_load_3d``, ``reinject_load_heavy``
+   * - Bank commands in every state, mailbox and event FIFO limits, recovery
+       by the hop budget
+     - ``cover_bank_commands``, ``cover_mailbox_events``,
+       ``recovery_hop_budget`` (``recovery`` with a threshold of 64 and a hop
+       budget of 2), none of them in a make list yet
+     -
+
+Coverage
+--------
+
+Cover points are covergroups of ``kz_tb_coverage``, sampled from what the
+testbench sees: the link pins, the register agent's accesses and the values it
+reads (counters, ``MBOX_STATUS``, ``EVENT_STATUS``, ``EVENT_DATA``), the
+ingress pins, and the causes the scoreboard gives each drop. Nothing is
+sampled from inside the RTL. Crosses are plain, without ``binsof``, because
+Verilator ignores it, and a cross bin that cannot occur is listed in the
+known-issues list of cover points with its reason.
+
+Coverage is measured in Verilator, which builds the network testbench with
+``--coverage-user`` (cover points) and line and branch coverage, runs the
+tests and writes one data file per run. ``make coverage`` runs that flow and
+reads the cover points with ``dv/cov/points_report.py``, which prints every
+bin as hit or not hit with its count, summed over all data files, and fails
+when a bin is missing from the data or not hit and is not in
+``dv/cov/points/known.txt``. The team simulator also compiles and samples the
+covergroups in every network test, but its figures are not used.
+``get_coverage()`` returns 0 in Verilator, so every figure comes from the
+data files. The cover points have not yet been measured by ``make coverage``,
+and the norelay build's bins need that build's own data files.
+
+A head meets a bank access when it arrives at the router's input pins (a link
+head, or the first beat of a packet on ingress) within 4 cycles of the cycle
+in which the bank logic takes the access. The register agent reports an access
+after its last clock edge, so that cycle is taken as two cycles earlier. A head
+is "of the bank" when it is on the escape or control lane and carries the
+epoch of the bank that the access names (for a commit, the loaded bank).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Covergroup
+     - Point
+     - Bins
+     - Expected from
+   * - ``cg_cut``
+     - lane x first flit lost, when a link drop cuts a packet
+     - adaptive, escape, control x head, body, tail
+     - ``fault_drop_adaptive``, ``fault_drop_escape``, ``fault_control``,
+       ``fault_flap``
+   * - ``cg_drop``
+     - drop cause x lane
+     - drain, drain of a head in the output register, lost escape path,
+       escape timeout, dead destination at ingress, dead destination in the
+       network x adaptive, escape, control
+     - ``fault_drop_*``, ``fault_head``, ``fault_recovering``,
+       ``epoch_second_fault``, ``two_epoch_ring``, ``dead_node``,
+       ``dead_node_runtime``
+   * - ``cg_bank_command``
+     - command x state of the bank it names, command x result, command x
+       enable, retire of a draining bank
+     - none, arm, commit, retire x free, loaded, current, draining, accepted,
+       refused, disabled, enabled
+     - ``cover_bank_commands``, bring-up of every test,
+       ``retire_same_cycle_as_head``, ``stale_arm_after_reset``
+   * - ``cg_table_write``
+     - ``TABLE_DATA`` write by bank state and result
+     - free, loaded, current, draining, accepted, refused
+     - ``cover_bank_commands``
+   * - ``cg_access_meets_head``
+     - bank access x head at the same router
+     - table write, arm, commit, retire, refused x head of the bank, head of
+       another epoch, adaptive head
+     - ``epoch_switch``, ``retire_same_cycle_as_head``,
+       ``arm_while_head_waits_for_route``,
+       ``commit_while_recovering_head_waits``, ``cover_bank_commands``
+   * - ``cg_recovery``
+     - recovery counter read non-zero
+     - threshold, hop budget
+     - ``recovery``, ``recovery_hop_budget``
+   * - ``cg_control``
+     - control flit read from a mailbox x build
+     - delivered, forwarded hop (no relay), neighbour message, link-down
+       report, link-up report, lost escape path, timeout x relay, norelay
+     - ``control_messages``, ``norelay_control_messages``, ``fault_control``,
+       ``two_epoch_ring``, ``irq_service``
+   * - ``cg_mailbox``
+     - ``MBOX_STATUS`` fill read, send and pop results
+     - empty, partial, full, send, send refused, pop refused
+     - ``cover_mailbox_events``, ``control_messages``
+   * - ``cg_events``
+     - ``EVENT_STATUS`` read, ``EVENT_DATA`` type read
+     - empty, partial, full, overflow, event types 1 to 12
+     - ``cover_mailbox_events``, ``cover_bank_commands``, ``irq_service``
+   * - ``cg_injection``
+     - first beat accepted on ingress, mailbox send
+     - new packet, reinjected, and during an epoch change: new, new after a
+       throttle wait, reinjected, mailbox send
+     - ``epoch_throttle``, ``reinject_load``
+
+Formal proofs and mutants
+-------------------------
+
+``make formal`` proves the properties that simulation checks least well
+(ordering, exclusive ownership, nothing lost or duplicated, progress within a
+bound) with SymbiYosys at small sizes, and each proven property is also a
+concurrent assertion that the simulator runs. ``make mutants`` applies each
+one-line fault of the mutant table to a copy of the RTL and runs the test named
+in its row, which must fail for the mutant to count as killed.
