@@ -115,7 +115,7 @@ The network testbench has these builds.
      - no control relay
    * - ``randinit``
      - 4x4x1
-     - full, every register from a random value
+     - full, every router started from a random two-state value
    * - ``single``
      - one router
      - full, for the speed measurement only
