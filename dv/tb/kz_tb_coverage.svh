@@ -442,3 +442,12 @@ endclass
 
 // Made by the environment; the hooks skip it while it is null
 kz_tb_coverage coverage;
+
+// An object made in a process draws on that process's random state. The state is put back
+// so that every test keeps the random stream it had without the cover points.
+function automatic void make_coverage();
+  process self = process::self();
+  string state = self.get_randstate();
+  coverage = new();
+  self.set_randstate(state);
+endfunction

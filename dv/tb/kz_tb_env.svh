@@ -58,7 +58,7 @@ class kz_tb_env;
     net = kz_tb_pkg::net_vif;
     scoreboard = new(topo, topo.nodes);
     kz_tb_pkg::scoreboard = scoreboard;
-    kz_tb_pkg::coverage = new();
+    kz_tb_pkg::make_coverage();
     apb = new[count];
     ingress = new[count];
     egress = new[count];
