@@ -8,6 +8,7 @@ package kz_tb_pkg;
   typedef class kz_tb_scoreboard;
   typedef class kz_tb_tests_epoch;
   typedef class kz_tb_tests_long;
+  typedef class kz_tb_tests_cover;
 
   // Set by the top before the environment is built
   virtual kz_tb_node_if node_vif[MaxNodes];
@@ -40,6 +41,7 @@ package kz_tb_pkg;
   `include "kz_firmware.svh"
   `include "kz_route_model.svh"
   `include "kz_tb_packet.svh"
+  `include "kz_tb_coverage.svh"
   `include "kz_tb_apb.svh"
   `include "kz_tb_axis.svh"
   `include "kz_tb_scoreboard.svh"
@@ -48,5 +50,6 @@ package kz_tb_pkg;
   `include "kz_tb_tests_fault.svh"
   `include "kz_tb_tests_epoch.svh"
   `include "kz_tb_tests_long.svh"
+  `include "kz_tb_tests_cover.svh"
 
 endpackage
