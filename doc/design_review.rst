@@ -153,9 +153,10 @@ requirements and the changed documents.
      - The credit loop of 2L + 6 cycles lets one escape lane reach only 56 to
        71 percent of the link and the control lane one flit per round trip.
      - None: both depths are the specification's. The rates are documented.
-     - Network test ``control_messages`` and ``make perf`` (``control_lane``)
-       measure the control lane. The escape lane rate is reasoning only (the
-       credit loop above) and is not measured yet.
+     - Network tests ``control_messages`` and ``make perf`` (``control_lane``)
+       measure the control lane, and ``lane_rate_escape_l6`` the escape lane
+       (0.556 flits per cycle with 5-flit packets on a 6-cycle link, against
+       10/19 for one-flit packets in the interface specification).
    * - R13
      - Medium
      - A head sitting in the output register when its link drops is lost,

@@ -263,10 +263,13 @@ and relayed control heads always need one.
      - 1/15
      - 1/19
 
-Long packets approach the body-flit loop, so a stream of 9-flit packets on the
-adaptive lane of a 6-cycle link reaches about 16/17 of the link. The
-back-to-back network test (``make test-net``, ``back_to_back``) measures the
-adaptive lane with one-flit packets at L = 4 and L = 6.
+Long packets do a little better, because a body flit that does not wait behind
+its own head has the shorter body-flit loop. A stream of 9-flit packets on the
+adaptive lane of a 6-cycle link carries 0.90 flits per cycle, and a stream of
+5-flit packets on the escape lane 0.56. The network tests ``back_to_back``
+(one-flit packets at L = 4 and L = 6) and ``lane_rate_adaptive_l4``,
+``lane_rate_adaptive_l6`` and ``lane_rate_escape_l6`` (``make test-net``)
+measure these rates.
 
 Port 0's output lanes count the egress buffers (16 adaptive, 10 escape) and
 the mailbox receive FIFO (``MailboxDepth`` control flits).

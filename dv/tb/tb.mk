@@ -61,12 +61,21 @@ $(eval $(call net_test,lane_rate_adaptive_l6,2d,92,+test=lane_rate +lane=0 +link
 $(eval $(call net_test,lane_rate_adaptive_l4,2d,93,+test=lane_rate +lane=0 +link_latency=4))
 $(eval $(call net_test,lane_rate_escape_l6,2d,94,+test=lane_rate +lane=1 +link_latency=6))
 
+# Directed cases for cover points of the test plan
+$(eval $(call net_test,cover_bank_commands,2d,110,+test=cover_bank_commands))
+$(eval $(call net_test,cover_mailbox_events,2d,111,+test=cover_mailbox_events))
+$(eval $(call net_test,norelay_cover_bank_commands,norelay,112,+test=cover_bank_commands))
+$(eval $(call net_test,norelay_cover_mailbox_events,norelay,113,+test=cover_mailbox_events))
+$(eval $(call net_test,recovery_hop_budget,2d,67,+test=recovery +threshold=64 +hop_budget=2 +load=600 +cycles=3000))
+
 NET_TESTS := smoke uniform uniform_fault dead_node latency latency_region back_to_back recovery \
   egress_backpressure reset_traffic worked_example worked_example_d2 link_skew random_init \
   uniform_3d nodetour_smoke nodetour_uniform nodetour_worked_example norelay_smoke norelay_uniform \
   fault_drop_adaptive fault_drop_adaptive_l6 fault_drop_escape fault_head fault_control \
   fault_recovering fault_flap fault_flap_seed102 reset_one fault_target_2d dead_node_runtime \
-  fault_sequence reroute_waiting_head lane_rate_adaptive_l6 lane_rate_adaptive_l4 lane_rate_escape_l6
+  fault_sequence reroute_waiting_head lane_rate_adaptive_l6 lane_rate_adaptive_l4 lane_rate_escape_l6 \
+  cover_bank_commands cover_mailbox_events norelay_cover_bank_commands norelay_cover_mailbox_events \
+  recovery_hop_budget
 
 # Longer runs outside CI
 $(eval $(call net_test,uniform_3d_long,3d,21,+test=uniform +load=400 +cycles=20000 +max_cycles=100000))
