@@ -297,7 +297,9 @@ after each rise and zeroes its counters when the link drops.
 An input flit is discarded and counted as a link protocol error when it is a body
 or tail flit with no open packet on its lane, or a head while a packet is open on
 its lane (the credit of either is returned), or when its lane is full (no credit
-is returned, because the sender had none).
+is returned, because the sender had none). A flit with the unused lane code 3 is
+also discarded and counted as a link protocol error. It returns no credit and
+leaves the packets open on the three lanes as they were.
 
 Routing
 -------
@@ -571,9 +573,14 @@ the previous such beat was accepted. The gap is measured from each accepted
 first beat of a new packet, outside an epoch change too and also when the packet
 is then dropped, and it therefore holds across the start of a change. TREADY
 for a first beat depends on that beat's TUSER. A throttled first beat sees
-TREADY low while a reinjected one can be accepted. A write to ``THROTTLE_GAP`` applies from
-the next new packet on. A gap of 0 turns throttling off. Reinjected packets and
-mailbox messages are not throttled.
+TREADY low while a reinjected one can be accepted. A gap of 0 turns throttling
+off. Reinjected packets and mailbox messages are not throttled.
+
+Each gap takes the value of ``THROTTLE_GAP`` in the cycle its first beat is
+accepted, so a write with access cycle *w* sets the gaps after first beats
+accepted from cycle *w*\ +1 on. A write does not change a gap already running.
+A first beat that is already waiting therefore waits for the old gap to end,
+even when the new value is 0.
 
 A mailbox message enters the control lane of port 0's input from the same input
 stage as ingress, in a cycle in which ingress writes nothing. While a message
@@ -761,17 +768,44 @@ the reader lets full FIFOs along the path hold each other up.
 Registers
 ---------
 
-The APB4 slave decodes a 12-bit byte address. Every access takes two cycles
-except bank commands and the table and bitmap data ports, which add wait states.
-PSTRB and PPROT are ignored, so every write stores a whole word. A write to a
-read-only register and a read of a write-only register do not answer PSLVERR. A
-refused access answers PSLVERR and changes nothing. PREADY is low while the
-router is in reset, and an access whose setup phase is in the first cycle after
-reset completes normally.
+The APB4 slave decodes a 12-bit byte address. PSTRB and PPROT are ignored, so
+every write stores a whole word. A write to a read-only register and a read of
+a write-only register do not answer PSLVERR. A refused access answers PSLVERR
+and changes nothing. PREADY is low while the router is in reset, and an access
+whose setup phase is in the first cycle after reset completes normally.
 
-The timing rules below count from the access cycle, the cycle in which PREADY is
-high and the access completes. For an access without wait states it is the
-first cycle with PENABLE set.
+The timing rules below count from the access cycle, the cycle in which PSEL,
+PENABLE and PREADY are all high and the access completes. PREADY alone does not
+mark it, because PREADY can also be high outside transfers. A read returns the
+register as it stands in the access cycle. A write to an RW, WC or W1C register
+takes effect at the end of the access cycle, so its effect reads back from the
+next cycle. Bank and mailbox commands have their own timing, given with them.
+Most accesses have no wait state, and their access cycle is the first cycle with
+PENABLE set. The accesses below have a fixed number of wait states, whatever the
+traffic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Wait states
+   * - write ``BANK_CMD``
+     - 1
+   * - write ``BITMAP_DATA``
+     - 1
+   * - read ``BITMAP_DATA``
+     - 2
+   * - read ``TABLE_DATA``
+     - 3
+   * - write ``TABLE_DATA``, bank free
+     - 4
+   * - write ``TABLE_DATA``, bank not free (refused)
+     - 1
+
+The table RAM gives the register block priority over the lookups, so a
+``TABLE_DATA`` access never waits behind lookups. A read of a bank in use holds
+off the lookups of that bank for one cycle instead, which can delay a head's
+lookup by one cycle.
 
 The access column uses the types below. The data ports ``TABLE_DATA`` and
 ``BITMAP_DATA`` read and write the entry at their index instead.
@@ -797,6 +831,10 @@ The access column uses the types below. The data ports ``TABLE_DATA`` and
    * - W1C
      - the value
      - a 1 clears that bit, a 0 leaves it
+
+Bits outside the fields named in the register table read as 0 in every
+register. Writing them has no effect, and the checks that refuse a write do not
+look at them.
 
 .. list-table::
    :header-rows: 1
@@ -850,7 +888,7 @@ The access column uses the types below. The data ports ``TABLE_DATA`` and
    * - 0x020
      - ``BANK_CMD``
      - WO
-     -
+     - 0
      - [1:0] command (1 arm, 2 commit, 3 retire), [4] bank, [11:8] epoch, [12]
        region
    * - 0x024
@@ -911,7 +949,7 @@ The access column uses the types below. The data ports ``TABLE_DATA`` and
    * - 0x05C
      - ``MBOX_TX_CMD``
      - WO
-     -
+     - 0
      - [11:0] destination, [14:12] port of a neighbour message, [16] neighbour.
        A write sends the message.
    * - 0x060
@@ -928,7 +966,7 @@ The access column uses the types below. The data ports ``TABLE_DATA`` and
    * - 0x074
      - ``MBOX_RX_POP``
      - WO
-     -
+     - 0
      - any write removes the oldest received flit
    * - 0x080
      - ``CNT_DEAD_DEST``
@@ -1045,7 +1083,11 @@ is disabled, because a buffered head is compared with ``NODE`` and
 ``HOP_BUDGET`` as it arrives.
 
 In the masks of a table entry, bit i stands for network port i+1. Bank states
-are 0 free, 1 loaded, 2 current and 3 draining.
+are 0 free, 1 loaded, 2 current and 3 draining. A retire changes only the
+state, so ``BANK_STATUS`` shows a free bank with the epoch and region flag it
+was last armed with, or 0 after reset. They have no effect while the bank is
+free. In the build without the detour table the region flag still shows as
+armed.
 
 Counters are 32 bits, saturate, and clear on any write. An event that happens
 in cycle *t* shows in a counter read whose access cycle is *t*\ +3 or later. A
@@ -1060,8 +1102,17 @@ the entry at (bank, index) of any bank and leaves the index. In the build withou
 the detour table bits 17:12 are ignored and read as 0. After a reset the banks
 hold unknown data, so firmware must load every entry it needs before the first
 arm of each bank. Writing ``BITMAP_DATA`` stores the word and increments the word
-index, wrapping at 127. The bitmap is all clear after reset and can be written at
+index, wrapping at 127. Reading ``BITMAP_DATA`` returns the word at the index
+and leaves the index. The bitmap is all clear after reset and can be written at
 any time.
+
+A ``BITMAP_DATA`` write with access cycle *w* changes the word at the end of
+that cycle. A dead-node check made in cycle *w* sees the old word, and checks
+from cycle *w*\ +1 on see the new one. Ingress checks a first beat in the cycle
+after it is accepted, so first beats accepted from cycle *w* on see the new
+word. A head that goes through a table lookup is checked in the cycle the
+lookup answers, which with no contention is two cycles after the head reaches
+the pins of a network port.
 
 Tables and epochs
 -----------------
@@ -1216,9 +1267,12 @@ waiting merges into that entry. Entries of one type that wait together carry the
 stamp of the oldest of them. Each event is still counted in its counter.
 
 Reading ``EVENT_DATA`` returns the oldest entry and removes it, and reads 0
-without effect when the FIFO is empty. An entry that meets a full FIFO is
-dropped and sets the overflow bit of ``EVENT_STATUS``, unless ``EVENT_DATA`` is
-read in that cycle, in which case it is stored. Overflow stays set until it is
+without effect when the FIFO is empty. An entry can be read from the cycle after
+it enters the FIFO. A read whose access cycle is the cycle in which an entry
+enters an empty FIFO therefore returns 0 and leaves the entry for the next read.
+An entry that meets a full FIFO is dropped and sets the overflow bit of
+``EVENT_STATUS``, unless ``EVENT_DATA`` is read in that cycle, in which case it
+is stored. Overflow stays set until it is
 written with 1, and a drop in the cycle of that write sets it again.
 
 ``irq_o`` is the OR over the three bits of ``IRQ_STATUS`` AND ``IRQ_ENABLE``,
@@ -1234,8 +1288,10 @@ Enable and reset
 While ``CTRL.enable`` is low the router sends nothing, advertises no credits,
 holds TREADY low and drives ``net_ready_o`` low, so the link layer keeps every
 link down. Arm and commit are refused, and mailbox sends are refused. Setting
-enable starts each link's hold and settle timing. Firmware brings a router up in
-this order.
+enable starts each link's hold and settle timing. ``net_ready_o`` is driven by
+the enable bit directly. It rises in cycle *w*\ +1 after a ``CTRL`` write with
+access cycle *w* that sets enable, and falls in cycle *w*\ +1 after one that
+clears it. Firmware brings a router up in this order.
 
 1. Configure ``NODE``, ``RADIX``, ``THRESHOLD``, ``HOP_BUDGET``,
    ``THROTTLE_GAP`` and ``FAULT_REPORT``.
