@@ -190,6 +190,10 @@ NET_PERF_SIM_node_death := sim 3d 51 +test=fault_target +dead_node=1 +load=300 +
 NET_PERF_SIM_throughput := sim 3d 31 +test=throughput +load_first=100 +load_step=100 +load_last=1200
 NET_PERF_SIM_throughput_fault := sim 3d 32 +test=throughput +fail_links=1 +load_first=100 +load_step=100 +load_last=1200
 NET_PERF_SIM_throughput_runtime_fault := sim 3d 39 +test=fault_throughput +load=500
+# The two throughput targets alone, at the offered load of the specification's target
+NET_PERF_RUNS += throughput_target throughput_fault_target
+NET_PERF_SIM_throughput_target := sim 3d 31 +test=throughput +load_first=500 +load_step=100 +load_last=500
+NET_PERF_SIM_throughput_fault_target := sim 3d 32 +test=throughput +fail_links=1 +load_first=500 +load_step=100 +load_last=500
 NET_PERF_SIM_latency_2d := sim 2d 33 +test=latency
 NET_PERF_SIM_latency_region := sim 2d 34 +test=latency +region=1
 NET_PERF_SIM_latency_3d := sim 3d 35 +test=latency
