@@ -105,12 +105,13 @@ class kz_tb_ingress;
     // TVALID stays up with the same beat until it is taken
     if (valid) return;
     // Firmware enables a router before it commits its first bank; no packet starts between.
-    // A first beat that a test put on the bus itself stays there until it is taken.
-    // Our own last beat is still on the bus in the cycle it is taken, and is not one.
+    // A first beat that a test put on the bus itself stays there until it is taken, and
+    // is ours from then on. A beat of ours is still on the bus in the cycle it is taken.
     if (beat == 0 && !(kz_tb_apb::committed.exists(node) && kz_tb_apb::committed[node])) begin
       if (vif.ingress_req.tvalid === 1'b1 && !own_beat) begin
         if (current == null && queue.size() > 0) current = queue.pop_front();
         valid = current != null;
+        own_beat = valid;
         if (valid) return;
       end
       own_beat = 0;
