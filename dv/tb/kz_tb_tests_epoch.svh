@@ -629,7 +629,12 @@ class kz_tb_tests_epoch extends kz_tb_tests;
       do b = env.topo.nodes[$urandom_range(env.count - 1)]; while (b == a);
       send_message(a, b);
     end
+    // Delivery time depends on how fast each firmware node empties its mailbox, which the
+    // specification leaves to firmware, so the wait is a bound of the test and not a target
+    first_send = env.net.cycle;
     env.wait_cycles(2000);
+    while (monitor.messages_missing() != 0 && env.net.cycle - first_send < plusarg("message_wait", 20000))
+      env.wait_cycles(16);
     if (monitor.messages_missing() != 0)
       kz_tb_pkg::tb_error($sformatf("control_messages: %0d of %0d messages missing",
                                     monitor.messages_missing(), monitor.message_dest.size()));
