@@ -183,10 +183,10 @@ reports. Later link changes took 625 to 650 cycles to the last commit and
 CI (`.ci/run`, which calls `make ci`) runs lint and the synthesis lint on the
 three builds, 11 unit testbenches and the 67 network tests of `make test-net`
 in the simulator, the same network tests and seven unit testbenches in
-Verilator for coverage, the 16 formal jobs and the 42 mutants. On a clean clone it took 42 minutes on
-eight cores, with one long network run sharing the machine, against the half
-hour aimed at. Its summary counted 156 results passed and none failed.
-
+Verilator for coverage, the 16 formal jobs and the 42 mutants. On a clean
+clone it took 42 minutes on eight cores, with one long network run sharing the
+machine, against the half hour aimed at. Its summary counted 156 results passed
+and none failed.
 
 ## Known issues
 
