@@ -1,0 +1,165 @@
+// PHY model of one direction: four lanes with latency, bit errors and lane deaths
+module kz_link_tb_phy
+  import kz_ll_pkg::*;
+  import kz_link_tb_defs_pkg::*;
+(
+  input  logic                   clk_i,
+  input  int unsigned            cycle_i,
+  input  kz_ll_phy_t             tx_i,
+  output kz_ll_phy_t             rx_o,
+  output logic [NumPhyLanes-1:0] lane_ok_o,
+  kz_link_tb_phy_if              ctl
+);
+  localparam int unsigned MaxLatency = 3;
+
+  kz_ll_phy_t             line    [MaxLatency];
+  logic [NumPhyLanes-1:0] ok_line [MaxLatency];
+
+  int unsigned tap;
+  assign tap = ctl.latency < 1 ? 0 : (ctl.latency > MaxLatency ? MaxLatency - 1 : ctl.latency - 1);
+  assign rx_o = line[tap];
+  assign lane_ok_o = ok_line[tap];
+
+  initial
+    for (int i = 0; i < MaxLatency; i++) begin
+      line[i] = '0;
+      ok_line[i] = '0;
+    end
+
+  function automatic chunk_t random_chunk();
+    return chunk_t'({$urandom, $urandom});
+  endfunction
+
+  function automatic chunk_t one_bit();
+    return chunk_t'(1) << $urandom_range(0, ChunkWidth - 1);
+  endfunction
+
+  always @(posedge clk_i) begin
+    kz_ll_phy_t             word;
+    logic [NumPhyLanes-1:0] ok;
+    kz_ll_flit_t            flit;
+    kz_ll_set_t             set;
+    logic                   all_valid;
+    logic                   good_flit;
+    logic                   set_seen;
+    logic                   hit;
+    logic                   touched;
+    int                     lane;
+
+    word = tx_i;
+    ok = '1;
+    all_valid = 1'b1;
+    for (int i = 0; i < NumPhyLanes; i++) all_valid &= tx_i[i].valid === 1'b1;
+
+    // What the sender put on the lanes
+    flit = kz_ll_flit_t'({tx_i[3].data, tx_i[2].data, tx_i[1].data, tx_i[0].data});
+    good_flit = all_valid && crc24(flit[CheckedBits-1:0]) == flit.crc &&
+        (flit.kind == FlitData || flit.kind == FlitIdle);
+    set_seen = 1'b0;
+    set = '0;
+    for (int i = 0; i < NumPhyLanes; i++)
+      if (!set_seen && tx_i[i].valid === 1'b1 && set_is_good(tx_i[i].data, phy_index_t'(i))) begin
+        set_seen = 1'b1;
+        set = kz_ll_set_t'(tx_i[i].data);
+      end
+
+    // Statistics
+    if (good_flit && flit.kind == FlitData) ctl.data_flits++;
+    if (good_flit && flit.nak.valid) ctl.nak_flits++;
+    if (set_seen) begin
+      case (set.kind)
+        SetTest: begin
+          ctl.test_sets++;
+          if (set.retrain) ctl.retrain_sets++;
+        end
+        SetConfig: ctl.config_sets++;
+        SetDown: begin
+          ctl.down_sets++;
+          if (ctl.first_down_cycle == 0) ctl.first_down_cycle = cycle_i;
+        end
+        default: ;
+      endcase
+      if (set.kind != SetSpare) ctl.last_set_cycle = cycle_i;
+    end
+
+    // Targeted corruption of one link flit or one flagged set
+    touched = 1'b0;
+    if (ctl.corrupt_left > 0) begin
+      case (ctl.corrupt_match)
+        MatchData: hit = good_flit && flit.kind == FlitData;
+        MatchNak: hit = good_flit && flit.nak.valid;
+        MatchSeq: hit = good_flit && flit.kind == FlitData && flit.seq == seq_t'(ctl.corrupt_value);
+        MatchTag:
+          hit = good_flit && flit.kind == FlitData && flit.payload[31:0] == ctl.corrupt_value[31:0];
+        MatchFlagSet: hit = set_seen && set.kind == SetConfig && set.flag;
+        default: hit = good_flit;
+      endcase
+      if (hit) begin
+        ctl.corrupt_left--;
+        if (ctl.corrupt_match == MatchFlagSet) begin
+          for (int i = 0; i < NumPhyLanes; i++) word[i].data ^= one_bit();
+          ctl.corrupted_sets++;
+        end else begin
+          lane = $urandom_range(0, NumPhyLanes - 1);
+          word[lane].data ^= one_bit();
+          touched = 1'b1;
+        end
+      end
+    end
+
+    // Random errors per link flit and per chunk
+    if (good_flit && ctl.flit_error_ppm > 0 && $urandom_range(0, 999999) < ctl.flit_error_ppm) begin
+      lane = $urandom_range(0, NumPhyLanes - 1);
+      word[lane].data ^= one_bit();
+      touched = 1'b1;
+    end
+    if (ctl.chunk_error_ppm > 0)
+      for (int i = 0; i < NumPhyLanes; i++)
+        if (tx_i[i].valid === 1'b1 && $urandom_range(0, 999999) < ctl.chunk_error_ppm) begin
+          word[i].data ^= one_bit();
+          ctl.corrupted_chunks++;
+          touched = 1'b1;
+        end
+
+    // Burst: every chunk of the chosen lanes is overwritten
+    if (ctl.burst_left > 0) begin
+      ctl.burst_left--;
+      for (int i = 0; i < NumPhyLanes; i++)
+        if (ctl.burst_lanes[i] && tx_i[i].valid === 1'b1) begin
+          word[i].data ^= random_chunk() | one_bit();
+          ctl.corrupted_chunks++;
+          touched = 1'b1;
+        end
+    end
+
+    if (touched && good_flit) begin
+      ctl.corrupted_flits++;
+      ctl.last_corrupt_cycle = cycle_i;
+    end
+
+    // Dead lanes
+    for (int i = 0; i < NumPhyLanes; i++)
+      case (ctl.lane_mode[i])
+        LaneSilent: begin
+          word[i].valid = 1'b1;
+          word[i].data = random_chunk();
+        end
+        LaneLoud: begin
+          word[i].valid = 1'b0;
+          word[i].data = random_chunk();
+          ok[i] = 1'b0;
+        end
+        default: ;
+      endcase
+
+    for (int i = 0; i < NumPhyLanes; i++)
+      if (word[i].valid !== 1'b1) word[i].valid = 1'b0;
+
+    line[0] <= word;
+    ok_line[0] <= ok;
+    for (int i = 1; i < MaxLatency; i++) begin
+      line[i] <= line[i-1];
+      ok_line[i] <= ok_line[i-1];
+    end
+  end
+endmodule
