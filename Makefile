@@ -45,6 +45,7 @@ $(BUILD_DIR)/elab/%.ok: FORCE
 # Tests
 include dv/unit/unit.mk
 include dv/tb/tb.mk
+include dv/link/link.mk
 include dv/cov/cov.mk
 
 # Model checking of the table-epoch protocol, outside CI

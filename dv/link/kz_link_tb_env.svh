@@ -393,9 +393,12 @@ class kz_link_tb_env;
   function void result(string name, real value, string unit, real target, bit at_most, bit check = 1,
                        real slack = 0.0);
     bit met = at_most ? value - slack <= target : value + slack >= target;
-    $display("RESULT %s = %0.3f %s (target %s %0.3f%s%s)", name, value, unit, at_most ? "at most" : "at least",
-             target, slack > 0.0 ? $sformatf(", measurement error %0.3f", slack) : "",
-             check ? (met ? ", met" : ", missed") : "");
+    string bound = at_most ? "at most" : "at least";
+    string error = "";
+    string verdict = "";
+    if (slack > 0.0) error = $sformatf(", measurement error %0.3f", slack);
+    if (check) verdict = met ? ", met" : ", missed";
+    $display("RESULT %s = %0.3f %s (target %s %0.3f%s%s)", name, value, unit, bound, target, error, verdict);
     if (check && !met) tb_error($sformatf("%s missed its target", name));
   endfunction
 
