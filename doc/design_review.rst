@@ -293,3 +293,83 @@ requirements and the changed documents.
      - Allocator unit test ``unit_allocator`` and input port unit test
        ``unit_input_port`` (handback when the last live port drops); network
        test ``reroute_waiting_head``
+
+Link layer
+----------
+
+The link layer's plan was reviewed before design work by a reviewer who had
+only the requirements, the plan and the router's rules for its network ports
+and for link faults. Rows L1 to L5 keep the cases found. The tests named in
+them belong to the link testbench (see Kolwezi-RTR link layer verification) and
+have not been run yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 6 40 30 20
+
+   * - #
+     - Sev.
+     - Failing case
+     - Fix
+     - Covered by
+   * - L1
+     - High
+     - Flits 35 and 36 are unacknowledged when the link drops. Both buffers
+       are emptied but the sequence numbers are kept, so after the next
+       link-up the receiver still expects 35, holds 37 and NAKs 35 and 36,
+       which the transmitter no longer has. No acknowledgment or credit comes
+       back, and the link retrains and drops for ever. A reset of one end
+       alone does the same, since the other end's 37 lies outside the window
+       of a receiver that restarted at 0.
+     - Every entry to Down and every reset clears the replay and receive
+       state, so each link-up after a drop or a reset of either end starts
+       the sequence numbers and credit counts at zero at both ends. A retrain
+       keeps them.
+     - Link tests ``link_drop_unacked``, ``link_reset_a`` and
+       ``link_reset_b``
+   * - L2
+     - High
+     - A starts a retrain and B joins about ten cycles later. B's first config
+       set already carries the flag that it has seen A's set, so A goes active
+       without ever sending its own flag, and B waits until its training
+       timeout drops the link. In a first training the same order leaves
+       ``link_up`` high at A and low at B for the whole timeout.
+     - An end enters Active only once it has received the partner's flag and
+       has sent its own flag in at least ``FLAG_COUNT`` consecutive cycles (16
+       by default). The two ends then enter Active within one set latency.
+     - Link test ``link_retrain_both`` (both ends at once, one flagged set
+       corrupted, ``link_up`` skew checked at every rise)
+   * - L3
+     - High
+     - A's lane 3 drops ``lane_ok`` and A starts a retrain. For about twelve
+       cycles A's lanes 0 to 2 still carry B's link flits, which fail the set
+       check, so all three are marked bad and the retrain drops the link.
+       Every retrain started by one end fails this way.
+     - Each lane's test window opens at its first good set of the phase, and
+       a lane that sees none within ``PHASE_TIMEOUT`` fails.
+     - Link tests ``link_retrain_error_a``, ``link_retrain_error_b``,
+       ``link_retrain_replay_a``, ``link_retrain_replay_b``,
+       ``link_retrain_firmware_a``, ``link_retrain_firmware_b``,
+       ``link_lane_loud_a`` and ``link_lane_loud_b``
+   * - L4
+     - Medium
+     - A direction runs at x1 on lane 0, lane 2 comes back unused, and then
+       lane 0 dies loudly. The plan drops the link because every lane in use
+       is lost, although lane 2 works.
+     - When every lane in use is lost but another lane still has valid and
+       ``lane_ok`` high, the link retrains, and it goes down only if that
+       retrain finds no good lane. Unused lanes send spare sets, so a working
+       unused lane keeps its valid high.
+     - Link test ``link_lane_l4`` (ends at x1 on lane 2 with nothing lost)
+   * - L5
+     - Medium
+     - A one-cycle transmit stage from the router's pins through the flit
+       choice, the header, a CRC-24 over 168 bits (about seven XOR levels
+       with a fan-out of about 12) and the lane steering is close to the
+       1.876 ns period once an input budget is added. A fourth stage would
+       make the link latency 4 + P, above 6 at P = 3.
+     - The three register stages stay. The CRC has a stage of its own behind
+       the flit register, apart from the flit choice and the input budget,
+       and the receiver checks the CRC and decides the order in parallel.
+     - ``make synth-link`` at 533 MHz on the slow corner; link tests
+       ``link_latency_p1`` and ``link_latency_p3`` (3 + P at x4)
