@@ -1,0 +1,196 @@
+Kolwezi-RTR link layer verification
+===================================
+
+The link layer is verified in simulation in a testbench of its own, in which two
+``kz_link`` blocks face each other through a PHY model, with a router model at
+each end and a reference model written from the Kolwezi-RTR link layer
+interface specification. Two unit testbenches cover the CRC and the
+receiver's order logic. Tests are self-checking, directed or constrained-random
+on fixed seeds, and run with the RTL's assertions on. The testbench and the
+tests are written alongside the RTL and have not been run yet, so this page
+gives no results.
+
+Testbench
+---------
+
+The link testbench is in ``dv/link`` and ``make test-link`` runs its tests in
+the team simulator. Ends are called A and B, and a test whose name ends in
+``_a`` or ``_b`` starts its case at that end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Component
+     - Role
+   * - two ``kz_link``
+     - the devices under test, A and B, with the default ``Cfg``
+   * - PHY model
+     - one per direction, a latency of 1 to 3 cycles chosen per test and equal
+       on the four lanes. It corrupts bits at a given rate and in bursts,
+       kills a lane silently (garbage with valid and ``lane_ok`` high) or
+       loudly (valid and ``lane_ok`` low), brings a lane back, and kills one
+       direction or the whole cable.
+   * - router models
+     - one per end. Each sends random flit streams on the three lanes within
+       its credits and acts as a far router with 16, 10 and 1 slots that
+       returns credits after random delays. It drives ``router_ready_i`` and
+       follows the router's hold and settle rules on ``link_up_o``.
+   * - APB agents
+     - one per end, for the settings, the enables, retrain requests, lane
+       masks, counters and the interrupt
+   * - reference model
+     - transaction level, written from the specification. It predicts the
+       flits each router receives, the state and cause after each event, the
+       counters and the interrupt bits.
+   * - watchdog
+     - ends a test that has made no progress for a set number of cycles
+
+Checks
+------
+
+These checks run in every test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - Delivery
+     - every router flit sent while the link stays up reaches the far router
+       once, in order and intact. Flits lost to a drop are only those the
+       specification allows (taken but not yet passed on when the link went
+       down).
+   * - Credits
+     - at both ends, the credit pulses a router returns reach the far router,
+       none lost or added, and a router never holds more credits than the
+       far depth. After a drop both ends restart from zero.
+   * - ``link_up``
+     - rise and drop seen at both ends, at most 8 cycles apart, whenever one
+       direction works. ``link_up`` stays low while either router is not
+       ready.
+   * - Outputs at rest
+     - no flit or credit pulse toward a router while its ``link_up_o`` is low
+       (from the cycle after it falls), valid low on every lane in reset and
+       in Disabled
+   * - Registers
+     - status, causes, counters and interrupt bits against the reference
+       model at the end of each test
+   * - Assertions
+     - the RTL's own, including the window bound of 27
+
+Tests by feature
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Feature
+     - Tests
+   * - Bring-up and mixed traffic
+     - ``link_smoke``, ``link_random_1``, ``link_random_2``,
+       ``link_random_3``
+   * - Rate and latency
+     - ``link_rate_x4``, ``link_rate_x2``, ``link_rate_x1``,
+       ``link_latency_p1``, ``link_latency_p3``
+   * - CRC errors, NAK and replay
+     - ``link_crc_one``, ``link_error_rate``, ``link_error_burst``,
+       ``link_nak_lost``, ``link_replay_timer``, ``link_seq_wrap``
+   * - Lane loss and width
+     - ``link_lane_loud_a``, ``link_lane_loud_b``, ``link_lane_silent_a``,
+       ``link_lane_silent_b``, ``link_lane_second``, ``link_lane_l4``,
+       ``link_lane_back``
+   * - Retrains
+     - ``link_retrain_error_a``, ``link_retrain_error_b``,
+       ``link_retrain_replay_a``, ``link_retrain_replay_b``,
+       ``link_retrain_firmware_a``, ``link_retrain_firmware_b``,
+       ``link_retrain_both`` (one flagged set corrupted),
+       ``link_retrain_during_replay``, ``link_retrain_limit``,
+       ``link_train_timeout``
+   * - Drops
+     - ``link_cable_death``, ``link_direction_death_ab``,
+       ``link_direction_death_ba``, ``link_drop_unacked`` (traffic with
+       unacknowledged flits, then traffic after the new link-up),
+       ``link_not_ready``, ``link_disable``
+   * - Reset and enable
+     - ``link_reset_a``, ``link_reset_b`` (one end reset alone under traffic,
+       an APB access in the first cycle after reset), ``link_enable_skew``
+   * - Registers and interrupt
+     - ``link_regs``, ``link_irq``
+
+``link_lane_l4`` runs the sequence of review row L4: x1 on lane 0, lane 2
+back and unused, then lane 0 dead loudly. It must end at x1 on lane 2 with
+nothing lost. ``link_lane_back`` brings a lane back and checks that the next
+retrain uses it.
+
+Measurements
+------------
+
+``make perf-link`` runs the measuring tests and writes each figure with its
+target from the specification's Targets section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Test
+   * - rate at x4, x2 and x1
+     - ``link_rate_x4``, ``link_rate_x2``, ``link_rate_x1``
+   * - latency at P = 1 and P = 3
+     - ``link_latency_p1``, ``link_latency_p3``
+   * - delay of one corrupted flit
+     - ``link_crc_one``
+   * - rate with one flit in 1,000 corrupted
+     - ``link_error_rate``
+   * - lane death to traffic at the lower width
+     - ``link_lane_loud_a``, ``link_lane_silent_a``
+   * - cable or direction death to ``link_up`` low, and the skew
+     - ``link_cable_death``, ``link_direction_death_ab``
+   * - enable to ``link_up``, and the skew
+     - ``link_enable_skew``
+
+The clock figure comes from ``make synth-link``.
+
+Unit testbenches
+----------------
+
+The unit tests ``unit_ll_crc`` and ``unit_ll_rx`` are in ``dv/unit/ll_crc``
+and ``dv/unit/ll_rx`` and run as ``make build/results/unit_NAME.result``, like
+the router's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Testbench
+     - Unit under test
+     - Checked against
+   * - ``ll_crc``
+     - ``kz_ll_crc``
+     - a bit-serial reference of the CRC, and an exhaustive search over all
+       errors of one to three bits in 192 bits (Hamming distance at least 4)
+   * - ``ll_rx``
+     - ``kz_ll_rx``
+     - a model of the order and hold rules (duplicates, missing ranges, NAK
+       requests and repeats, delivery order, sequence wrap)
+
+Cover points for later
+----------------------
+
+These are not written yet. Most are sampled at the pins or from the register
+agent. Duplicates are sampled from the receiver's duplicate pulse, because
+nothing at the pins shows them.
+
+* each retrain cause at each width, started by either end
+* each down cause
+* a NAK of one flit and a NAK of more flits
+* a NAK repeated for the same range
+* a replay by the timer
+* duplicates at the receiver
+* sequence numbers wrapping under traffic
+* a credit count difference of more than one in a received flit
+* a lane coming back and used by the next retrain
+* each interrupt cause
