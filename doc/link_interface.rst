@@ -4,7 +4,7 @@ Kolwezi-RTR link layer interface specification
 ``kz_link`` is the link layer that sits between one network port of a
 Kolwezi-RTR router and a cable. One instance sits at each end of the cable, so
 a link is two ``kz_link`` blocks facing each other through their PHYs. Toward
-the router it looks exactly like the far router's network port, mirrored: it
+the router it looks exactly like the far router's network port, mirrored. It
 takes the router's flits, credit pulses and ready bit, and gives the router
 flits, credit pulses and ``link_up``. Toward the cable it drives four PHY lanes
 of 48 bits per cycle and receives four. The PHY itself (serialisation, clock
@@ -447,8 +447,7 @@ The state (``link_state_e``) is shown in ``STATUS.STATE``.
      - the down sets over and ``CTRL.ENABLE`` low
 
 Clearing ``CTRL.ENABLE`` has no effect in Disabled and Down apart from the
-last row. A retrain never leads to TrainTest and a first training never to
-RetrainTest, except that both go through Down.
+last row.
 
 Training
 ~~~~~~~~
@@ -548,16 +547,16 @@ Active
 From the first cycle of Active the lanes in use carry link flits at the
 transmit width, and every slot carries one, idle when there is nothing else.
 The receiver needs to know where a flit starts at x2 and x1. The boundary is
-set by the last good set seen on the first lane in use: the chunk after it is
-chunk 0. Good config sets still arriving after the entry to Active are ignored
+set by the last good set seen on the first lane in use, and the chunk after it
+is chunk 0. Good config sets still arriving after the entry to Active are ignored
 (they are not CRC errors) and set the boundary again, until the first good
 link flit of this Active period has been received. After that, sets never move
 the boundary.
 
 A slot is counted for the error rate and can be a CRC error only once all its
 chunks are in. A slot whose flit fails its CRC while the first lane in use
-carries a good set in that slot is a training set, not a slot, and is not a CRC
-error. A flit that passes its CRC is a link flit whatever its first chunk looks
+carries a good set in any cycle of that slot is taken as training sets. It is
+not a slot and not a CRC error. A flit that passes its CRC is a link flit whatever its first chunk looks
 like.
 
 Retrain causes
@@ -693,7 +692,7 @@ block asserts this bound.
 
 In Active, each slot carries one link flit, chosen in this order:
 
-1. a replay: the oldest flit marked for replay,
+1. a replay of the oldest flit marked for replay,
 2. the flit numbered ``tx_send``, then ``tx_send`` advances,
 3. an idle flit with seq = ``tx_send``.
 
@@ -756,12 +755,13 @@ A good idle flit with seq *n* shows a loss when *n* - ``rx_top`` is 1 to 31. A
 NAK of [``rx_top``, *n*) is requested, at most 16 flits, and ``rx_top`` =
 *n*. So a lost last flit is found by the next idle flit.
 
-``rx_expect`` advances over present slots, at least one per cycle.
+``rx_expect`` advances past a flit passed at once and over present slots, at
+least one per cycle.
 ``rx_deliver`` advances over present slots and passes one flit per cycle to the
 router, in order, clearing the slot's present bit. The receiver keeps its state
 and keeps passing flits to the router during a retrain.
 
-NAK repeat. In Active, while ``rx_expect`` differs from ``rx_top`` and
+The receiver repeats a NAK while a range stays missing. In Active, while ``rx_expect`` differs from ``rx_top`` and
 ``rx_expect`` has not advanced for ``NAK_REPEAT`` cycles since the last NAK
 request or advance, the receiver requests a NAK of [``rx_expect``, the first
 present slot after it or ``rx_top``), at most 16 flits, and starts again. The

@@ -110,7 +110,7 @@ Transmitter
 
 The replay buffer is a ``kz_ram_1r1w`` of 32 words of the 133-bit payload,
 addressed by the sequence number modulo 32. Its read takes one cycle, so the
-transmitter reads one cycle ahead: in each cycle it reads the flit it expects
+transmitter reads one cycle ahead. In each cycle it reads the flit it expects
 to load next (the oldest replay mark, otherwise ``tx_send``), and the data is
 ready when the flit register loads. A new flit that arrives in the cycle it
 would be read, with nothing older waiting, takes the bypass into the flit
