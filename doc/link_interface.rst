@@ -470,9 +470,13 @@ Each receive lane is tested on its own. At the start of the phase every lane is
 undecided. A lane's window opens at its first good test or config set of the
 phase (the ``retrain`` bit does not matter here). The lane passes when the
 ``TEST_TIME`` cycles from the window opening all carry a good test or config
-set with ``phy_lane_ok_i`` high. Any other cycle in the window fails it. A lane
-whose window has not opened ``PHASE_TIMEOUT`` cycles after the phase started
-fails. The phase ends when every lane is decided. The own good mask is then
+set with ``phy_lane_ok_i`` high. Any other cycle in the window fails it, and a
+lane whose ``phy_lane_ok_i`` is low in any cycle of the phase fails at once. The
+partner starts its sets on every lane in the same cycle, so the windows of
+working lanes open together: a lane whose window has not opened by the cycle in
+which the first lane of this end passes fails then. ``PHASE_TIMEOUT`` ends only a
+phase in which no window opens, and then every lane fails. The phase ends when
+every lane is decided. The own good mask is then
 fixed as the passed lanes AND ``CTRL.LANE_MASK``. An empty mask sends the link
 Down with cause training failed.
 
@@ -1211,9 +1215,8 @@ link testbench, with a PHY latency P of 1 to 3 cycles.
    * - Clock
      - 533 MHz at the ASAP7 slow corner
 
-A dead lane is decided only by the phase timeout, so the lane-death figure
-needs ``PHASE_TIMEOUT`` at most ``TEST_TIME`` + 64 (128 with the default test
-time). With the default of 256, traffic resumes only after the phase timeout
-and the config phase. A cable whose lanes die silently, with valid high and garbage on them, is found
+A dead lane, silent or loud, is decided no later than the cycle in which the
+first working lane passes, so the lane-death figure holds with the default
+settings. A cable whose lanes die silently, with valid high and garbage on them, is found
 by the error rate and goes down only at the end of the retrain's test phase,
 so it is outside the 64-cycle figure.
