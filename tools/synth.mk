@@ -1,4 +1,5 @@
-# Synthesis with gatesyn at the ASAP7 slow corner: the router (synth) and each unit alone (synth-unit-NAME)
+# Synthesis with gatesyn at the ASAP7 slow corner: the router (synth), the link layer (synth-link)
+# and each unit alone (synth-unit-NAME)
 
 # Rules here must not become the default goal of the Makefile
 synth_saved_goal := $(.DEFAULT_GOAL)
@@ -19,6 +20,12 @@ SYNTH_LEFS = \
   $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
   $(ASAP7_DIR)/lef/fakeram7_2048x39.lef
 
+# The link layer reads its own file list, and its buffers are three fakeregfile_32x46 each
+# instead of the table macro
+LINK_F ?= $(KZ_ROOT)/rtl/kz_link.f
+SYNTH_LINK_LIBS = $(filter-out %/fakeram7_2048x39.lib,$(SYNTH_LIBS)) $(ASAP7_LIB_DIR)/fakeregfile_32x46.lib
+SYNTH_LINK_LEFS = $(filter-out %/fakeram7_2048x39.lef,$(SYNTH_LEFS)) $(ASAP7_DIR)/lef/fakeregfile_32x46.lef
+
 # The platform's barred cells, so that layout gets no cell it would refuse
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
@@ -34,10 +41,13 @@ SYNTH_DIR = $(BUILD_DIR)/synth$(if $(filter-out 0,$(SYNTH_SEED)),/seed$(SYNTH_SE
 SYNTH_UNITS := kz_input_port kz_route_lookup kz_route_table kz_reconfig_ctrl kz_allocator \
   kz_crossbar kz_output_port kz_local_if kz_regs
 
-# Unit settings: a network port rather than the local one, and no reset in the crossbar
+# Unit settings: a network port rather than the local one, and no reset in the crossbar, the
+# RAM wrapper or the CRC
 SYNTH_PARAMS_kz_input_port := PortIndex=1
 SYNTH_PARAMS_kz_output_port := PortIndex=1
 SYNTH_RESET_kz_crossbar :=
+SYNTH_RESET_kz_ram_1r1w :=
+SYNTH_RESET_kz_ll_crc :=
 
 # Path classes of the router, each the worst path of its queries. A unit is the first
 # instance called u_* in the path of a register or macro. [ends UNIT..] are its
@@ -47,17 +57,24 @@ SYNTH_PATHS_R6 := {-through [fanin u_alloc]}
 SYNTH_PATHS_R7 := {-through [fanin u_lookup macros]} {-from [ends u_lookup u_table] -to [ends u_in]}
 SYNTH_PATHS_XBAR := {-from [ends u_in u_alloc] -to [ends u_out] -avoid [fanin u_alloc]}
 
+# The link layer and its units (kz_ll_*, and the RAM wrapper that only it uses) are
+# synthesized with its file list and macro
+synth_is_link = $(filter kz_link kz_ll_% kz_ram_1r1w,$(1))
+synth_filelist = $(if $(call synth_is_link,$(1)),$(LINK_F),$(RTL_F))
+synth_libs = $(if $(call synth_is_link,$(1)),$(SYNTH_LINK_LIBS),$(SYNTH_LIBS))
+synth_lefs = $(if $(call synth_is_link,$(1)),$(SYNTH_LINK_LEFS),$(SYNTH_LEFS))
+
 synth_reset = $(if $(filter undefined,$(origin SYNTH_RESET_$(1))),rst_ni,$(SYNTH_RESET_$(1)))
 
 # $(call synth_run,TOP,SDC,OUTDIR)
 synth_run = $(GATESYN) $(KZ_ROOT)/tools/synth/kz_synth.tcl \
-  -top $(1) -f $(RTL_F) -sdc $(2) -out $(3) \
+  -top $(1) -f $(call synth_filelist,$(1)) -sdc $(2) -out $(3) \
   $(addprefix -define ,$(SYNTH_DEFINES)) \
   $(addprefix -param ,$(SYNTH_PARAMS_$(1))) \
   $(addprefix -reset ,$(call synth_reset,$(1))) \
   $(foreach class,$(SYNTH_CLASSES_$(1)),-class '$(class) $(SYNTH_PATHS_$(class))') \
-  $(addprefix -lib ,$(SYNTH_LIBS)) \
-  $(addprefix -lef ,$(SYNTH_LEFS)) \
+  $(addprefix -lib ,$(call synth_libs,$(1))) \
+  $(addprefix -lef ,$(call synth_lefs,$(1))) \
   -rc $(ASAP7_DIR)/setRC.tcl \
   $(foreach pattern,$(SYNTH_DONT_USE),-dont_use '$(pattern)') \
   -effort $(SYNTH_EFFORT) -goal $(SYNTH_GOAL) -seed $(SYNTH_SEED) -threads $(SYNTH_THREADS) \
@@ -70,7 +87,7 @@ synth_report = python3 $(KZ_ROOT)/tools/synth/kz_synth_report.py $(2) --top $(1)
 synth_check_kit = test -n "$(FLOW_HOME)" -a -d "$(ASAP7_LIB_DIR)" \
   || (echo "synthesis: FLOW_HOME does not point at the OpenROAD flow with ASAP7"; exit 1)
 
-.PHONY: synth-units
+.PHONY: synth-link synth-units
 
 synth:
 	@$(synth_check_kit)
@@ -83,6 +100,18 @@ synth:
 	@$(call synth_run,kz_router,$(KZ_ROOT)/syn/kz_router.sdc,$(SYNTH_DIR)/router) \
 	  || (tail -n 40 $(SYNTH_DIR)/router/synth.log; exit 1)
 	@$(call synth_report,kz_router,$(SYNTH_DIR)/router,$(SYNTH_DIR)/report.txt)
+
+synth-link:
+	@$(synth_check_kit)
+	@rm -rf $(SYNTH_DIR)/link
+	@mkdir -p $(SYNTH_DIR)/link
+	@echo "elab: kz_link with $(SYNTH_DEFINES)"
+	@$(call elab_lint,kz_link,$(LINK_F),$(addprefix +define+,$(SYNTH_DEFINES)),$(SYNTH_DIR)/link/elab.log) \
+	  || (cat $(SYNTH_DIR)/link/elab.log; exit 1)
+	@echo "synthesis: kz_link, log in $(SYNTH_DIR)/link/synth.log"
+	@$(call synth_run,kz_link,$(KZ_ROOT)/syn/kz_link.sdc,$(SYNTH_DIR)/link) \
+	  || (tail -n 40 $(SYNTH_DIR)/link/synth.log; exit 1)
+	@$(call synth_report,kz_link,$(SYNTH_DIR)/link,$(SYNTH_DIR)/link/report.txt)
 
 synth-units: $(addprefix synth-unit-,$(SYNTH_UNITS))
 
