@@ -81,17 +81,23 @@ def build(directory, top, seed, classes):
         raise ReportError(f"failing.rpt gives {failing} failing endpoints, results.rpt a total negative slack of {tns}")
 
     worst = {name: worst_path(directory / f"paths_{name}.rpt") for name in ["worst"] + classes}
-    estimate = re.search(r"\[FLOW-040\] .*?the clock of (\d+) ps is (met with|missed by) (\d+) ps",
-                         "\n".join(read(directory / "synth.log")))
-    if not estimate:
+    # A block whose timed paths hold no logic (a macro wrapper) gets no layout estimate
+    log = "\n".join(read(directory / "synth.log"))
+    estimate = re.search(r"\[FLOW-040\] .*?the clock of (\d+) ps is (met with|missed by) (\d+) ps", log)
+    if estimate:
+        clock = f"clock {estimate[1]} ps"
+        margin = f"{int(estimate[3]) * (1 if estimate[2] == 'met with' else -1)} ps"
+    elif re.search(r"\[FLOW-040\] .*?no timed path has logic on it", log):
+        clock = "no logic on a timed path"
+        margin = "none"
+    else:
         raise ReportError("synth.log: no layout estimate of the clock")
-    margin = int(estimate[3]) * (1 if estimate[2] == "met with" else -1)
 
     summary = [("cells", f"{cells:.0f}"), ("registers", f"{registers:.0f}"), ("macros", macros),
                ("area", f"{area:.1f} um2"), ("worst setup slack", f"{wns:.1f} ps"),
                ("total negative slack", f"{tns:.1f} ps"), ("failing endpoints", failing),
-               ("layout estimate slack", f"{margin} ps")]
-    out = [f"Synthesis of {top}, ASAP7 slow corner, clock {estimate[1]} ps, seed {seed}", "", "Summary"]
+               ("layout estimate slack", margin)]
+    out = [f"Synthesis of {top}, ASAP7 slow corner, {clock}, seed {seed}", "", "Summary"]
     out += [f"  {name:22s} {value}" for name, value in summary]
     out += ["", "The slacks are timed with ideal clocks and wires by fan-out. The layout estimate",
             "adds wires by a rough placement, the clock tree and port buffers.", "", "Registers by unit"]
