@@ -358,7 +358,10 @@ package kz_ll_pkg;
 
   // A chunk that passes as a training set named for this lane
   function automatic logic set_is_good(input chunk_t chunk, input phy_index_t lane);
+    // Only the checked fields are compared here
+    /* verilator lint_off UNUSEDSIGNAL */
     kz_ll_set_t set;
+    /* verilator lint_on UNUSEDSIGNAL */
     set = kz_ll_set_t'(chunk);
     return set.check == set_check(chunk[ChunkWidth-SetCheckWidth-1:0])
         && set.marker == SetMarker && set.reserved == '0 && set.lane == lane;
