@@ -65,21 +65,39 @@ module kz_ll_rx
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Present bits turned so that bit i is the slot of from_seq + i
-  function automatic hold_mask_t rotate_from(input hold_mask_t bits, input seq_t from_seq);
-    return hold_mask_t'({bits, bits} >> slot_of(from_seq));
+  // Lowest set bit as a one-hot, through a log-depth prefix OR
+  function automatic hold_mask_t lowest_one(input hold_mask_t bits);
+    hold_mask_t below;
+    below = bits;
+    for (int shift = 1; shift < HoldDepth; shift *= 2) begin
+      below = below | (below << shift);
+    end
+    return bits & ~(below << 1);
   endfunction
 
-  // Lowest position above 0 whose bit equals value, or HoldDepth if none
-  function automatic seq_t first_above_zero(input hold_mask_t bits, input logic value);
-    seq_t position;
-    position = seq_t'(HoldDepth);
-    for (int i = HoldDepth - 1; i >= 1; i--) begin
-      if (bits[i] == value) begin
-        position = seq_t'(i);
+  function automatic slot_t encode(input hold_mask_t one_hot);
+    slot_t index;
+    for (int b = 0; b < SlotWidth; b++) begin
+      hold_mask_t column;
+      for (int i = 0; i < HoldDepth; i++) begin
+        column[i] = ((i >> b) & 1) != 0;
       end
+      index[b] = |(one_hot & column);
     end
-    return position;
+    return index;
+  endfunction
+
+  // First number after from_seq whose slot bit is set, searching the slots above
+  // its own and then, a lap later, the rest. Gives from_seq + HoldDepth when only
+  // its own slot is set.
+  function automatic seq_t first_after(input hold_mask_t bits, input seq_t from_seq);
+    hold_mask_t above;
+    hold_mask_t upper;
+    logic       wrap;
+    above = hold_mask_t'({HoldDepth{1'b1}} << slot_of(from_seq)) << 1;
+    upper = bits & above;
+    wrap  = upper == '0;
+    return {from_seq[SeqWidth-1] ^ wrap, encode(lowest_one(wrap ? bits : upper))};
   endfunction
 
   // Receiver state
@@ -98,7 +116,9 @@ module kz_ll_rx
   // NAK requests
   kz_ll_nak_t                          nak_req_q;
   logic           [NakRepeatWidth-1:0] nak_timer_q;
-  logic           [ NakCountWidth-1:0] nak_span_q;
+  logic                                progress_q;
+  seq_t                                first_present_q;
+  logic                                any_present_q;
 
   // Credits
   kz_ll_credits_t                      credits_seen_q;
@@ -162,12 +182,11 @@ module kz_ll_rx
   assign next_is_expect = next_deliver == rx_expect_q;
   assign next_present = present_q[slot_of(next_deliver)];
 
-  // Where rx_expect goes when the flit it waits for arrives
-  hold_mask_t present_turned;
-  seq_t       gap_after_expect;
+  // Where rx_expect goes when the flit it waits for arrives. Its own slot is
+  // never present, so the search always ends.
+  seq_t gap_after_expect;
 
-  assign present_turned   = rotate_from(present_q, rx_expect_q);
-  assign gap_after_expect = rx_expect_q + first_above_zero(present_turned, 1'b0);
+  assign gap_after_expect = first_after(~present_q, rx_expect_q);
 
   // Outcome
   logic kept;
@@ -274,9 +293,12 @@ module kz_ll_rx
   assign flit_received_o = router_valid_q;
 
   // NAK requests. A new gap is NAKed at once. A range still missing after
-  // NakRepeat cycles without progress is NAKed again up to the first held flit,
-  // whose distance is measured a cycle ahead.
+  // NakRepeat cycles without progress is NAKed again up to the first held flit.
+  // The search for that flit and the progress that restarts the timer are
+  // registered to keep both off the CRC path, which only costs a stale range
+  // or a late restart once in a while, and the partner drops the duplicates.
   seq_t                    first_present;
+  seq_t                    held_span;
   seq_t                    waiting_span;
   seq_t                    repeat_span;
   logic                    waiting;
@@ -284,29 +306,39 @@ module kz_ll_rx
   logic [NakRepeatWidth:0] timer_next;
 
   assign waiting = rx_expect_q != rx_top_q;
-  assign first_present = first_above_zero(present_turned, 1'b1);
+  assign first_present = first_after(present_q, rx_expect_q);
+  assign held_span = seq_distance(rx_expect_q, first_present_q);
   assign waiting_span = seq_distance(rx_expect_q, rx_top_q);
   always_comb begin
-    repeat_span = (first_present < waiting_span) ? first_present : waiting_span;
+    repeat_span = waiting_span;
+    if (any_present_q && held_span < waiting_span) begin
+      repeat_span = held_span;
+    end
     if (repeat_span > seq_t'(MaxNakCount)) begin
       repeat_span = seq_t'(MaxNakCount);
     end
   end
   assign timer_next = {1'b0, nak_timer_q} + 1'b1;
-  assign repeat_due = waiting && active_i && (timer_next >= {1'b0, settings_i.nak_repeat}) &&
-                      !expect_move;
+  assign repeat_due = waiting && active_i && !progress_q &&
+                      (timer_next >= {1'b0, settings_i.nak_repeat});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      nak_req_q   <= '0;
-      nak_timer_q <= '0;
-      nak_span_q  <= '0;
+      nak_req_q       <= '0;
+      nak_timer_q     <= '0;
+      progress_q      <= 1'b0;
+      first_present_q <= '0;
+      any_present_q   <= 1'b0;
     end else if (link_reset_i) begin
-      nak_req_q   <= '0;
-      nak_timer_q <= '0;
-      nak_span_q  <= '0;
+      nak_req_q       <= '0;
+      nak_timer_q     <= '0;
+      progress_q      <= 1'b0;
+      first_present_q <= '0;
+      any_present_q   <= 1'b0;
     end else begin
-      nak_span_q <= NakCountWidth'(repeat_span - 1'b1);
+      first_present_q <= first_present;
+      any_present_q   <= present_q != '0;
+      progress_q      <= expect_move || nak_new;
       if (nak_new) begin
         nak_req_q.valid <= 1'b1;
         nak_req_q.first <= rx_top_q;
@@ -315,11 +347,11 @@ module kz_ll_rx
       end else if (repeat_due) begin
         nak_req_q.valid           <= 1'b1;
         nak_req_q.first           <= rx_expect_q;
-        nak_req_q.count_minus_one <= nak_span_q;
+        nak_req_q.count_minus_one <= NakCountWidth'(repeat_span - 1'b1);
       end else begin
         nak_req_q.valid <= 1'b0;
       end
-      if (!waiting || !active_i || expect_move || nak_new || repeat_due) begin
+      if (!waiting || !active_i || progress_q || repeat_due) begin
         nak_timer_q <= '0;
       end else if (!timer_next[NakRepeatWidth]) begin
         nak_timer_q <= timer_next[NakRepeatWidth-1:0];
