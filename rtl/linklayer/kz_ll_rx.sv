@@ -3,10 +3,10 @@
 // Every assembled link flit is checked by CRC while its sequence number is
 // compared with our state, and the check only gates the prepared decision at the
 // end of the cycle. A data flit that is next in order and finds nothing waiting
-// goes straight to the router register. Any other new flit is held at the slot of
-// its number until the gap before it is filled, and held flits then leave one
-// per cycle through the one-cycle read of the hold RAM. Missing ranges are NAKed
-// when first seen and again after NakRepeat cycles without progress.
+// goes straight to the router register, and any other new flit is held at the
+// slot of its number until the gap before it is filled. Held flits then leave
+// one per cycle through the one-cycle read of the hold RAM. Missing ranges are
+// NAKed when first seen and again after NakRepeat cycles without progress.
 module kz_ll_rx
   import kz_pkg::*;
   import kz_ll_pkg::*;
@@ -136,7 +136,7 @@ module kz_ll_rx
   logic           [      CrcWidth-1:0] crc_computed;
   logic                                crc_ok;
   logic                                kind_ok;
-  logic                                slot;
+  logic                                flit_slot;
   logic                                good;
   logic                                good_data;
   logic                                good_idle;
@@ -148,8 +148,8 @@ module kz_ll_rx
 
   assign crc_ok = crc_computed == flit_i.crc;
   assign kind_ok = (flit_i.kind == FlitData) || (flit_i.kind == FlitIdle);
-  assign slot = flit_valid_i && active_i && !link_reset_i;
-  assign good = slot && kind_ok && crc_ok;
+  assign flit_slot = flit_valid_i && active_i && !link_reset_i;
+  assign good = flit_slot && kind_ok && crc_ok;
   assign good_data = good && (flit_i.kind == FlitData);
   assign good_idle = good && (flit_i.kind == FlitIdle);
 
@@ -199,6 +199,8 @@ module kz_ll_rx
   logic nak_new;
   logic expect_move;
 
+  // The next flit in order that arrives while the one before it leaves cannot be
+  // read back from the RAM in time, so it waits a cycle in the stage register.
   assign kept = good_data && !duplicate_seq;
   assign bypass = kept && in_order && !held;
   assign to_stage = kept && in_order && held && next_is_expect;
@@ -419,8 +421,8 @@ module kz_ll_rx
         peer_q.nak <= flit_i.nak;
       end
       flit_good_q <= good;
-      crc_error_q <= slot && !good;
-      slot_q      <= slot;
+      crc_error_q <= flit_slot && !good;
+      slot_q      <= flit_slot;
       duplicate_q <= good_data && duplicate_seq;
     end
   end
