@@ -9,6 +9,7 @@ JOBS ?= $(shell nproc)
 include tools/tools.mk
 
 RTL_F := $(KZ_ROOT)/rtl/kz_router.f
+LINK_F := $(KZ_ROOT)/rtl/kz_link.f
 
 # Shipped builds
 BUILDS := full nodetour norelay
@@ -26,7 +27,7 @@ ci: $(BUILD_DIR)/results/coverage.result mutants formal lint elab test-unit test
 # Lint
 # SYNCASYNCNET: assertions sample the asynchronous reset in disable iff
 VERILATOR_LINT_FLAGS := --lint-only -Wall -Wno-SYNCASYNCNET
-lint: $(addprefix $(BUILD_DIR)/lint/,$(addsuffix .ok,$(BUILDS)))
+lint: $(addprefix $(BUILD_DIR)/lint/,$(addsuffix .ok,$(BUILDS))) $(BUILD_DIR)/lint/link.ok
 
 $(BUILD_DIR)/lint/%.ok: FORCE
 	@mkdir -p $(dir $@)
@@ -34,12 +35,23 @@ $(BUILD_DIR)/lint/%.ok: FORCE
 	slang --quiet --top kz_router $(subst +define+,-D,$(DEFINES_$*)) -f $(RTL_F)
 	@touch $@
 
+$(BUILD_DIR)/lint/link.ok: FORCE
+	@mkdir -p $(dir $@)
+	verilator $(VERILATOR_LINT_FLAGS) $(KZ_ROOT)/rtl/linklayer/kz_link.vlt -f $(LINK_F) --top-module kz_link
+	slang --quiet --top kz_link -f $(LINK_F)
+	@touch $@
+
 # Synthesis lint
-elab: $(addprefix $(BUILD_DIR)/elab/,$(addsuffix .ok,$(BUILDS)))
+elab: $(addprefix $(BUILD_DIR)/elab/,$(addsuffix .ok,$(BUILDS))) $(BUILD_DIR)/elab/link.ok
 
 $(BUILD_DIR)/elab/%.ok: FORCE
 	@mkdir -p $(dir $@)
 	$(call elab_lint,kz_router,$(RTL_F),$(DEFINES_$*),$(BUILD_DIR)/elab/$*.log) || (cat $(BUILD_DIR)/elab/$*.log; exit 1)
+	@touch $@
+
+$(BUILD_DIR)/elab/link.ok: FORCE
+	@mkdir -p $(dir $@)
+	$(call elab_lint,kz_link,$(LINK_F),,$(BUILD_DIR)/elab/link.log) || (cat $(BUILD_DIR)/elab/link.log; exit 1)
 	@touch $@
 
 # Tests

@@ -206,6 +206,7 @@ module kz_ll_lane_rx
   logic                           phase_timeout;
   lane_test_e   [NumPhyLanes-1:0] test_q;
   phy_mask_t                      decided;
+  logic                           any_passed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -246,7 +247,7 @@ module kz_ll_lane_rx
             if (window_good) begin
               test_q[lane] <= LaneOpen;
               count_q      <= window_count_t'(1);
-            end else if (phase_timeout) begin
+            end else if (phase_timeout || !lane_ok_q[lane] || any_passed) begin
               test_q[lane] <= LaneFailed;
             end
           end
@@ -268,6 +269,10 @@ module kz_ll_lane_rx
     assign lane_passed_o[lane] = test_q[lane] == LanePassed;
   end
 
+  // The partner starts its sets on every lane in the same cycle, so a lane
+  // whose window is still shut when another lane passes is dead. Failing it
+  // then, rather than at the phase timeout, keeps a lane death short.
+  assign any_passed  = |lane_passed_o;
   assign test_done_o = &decided;
 
   // Assertions

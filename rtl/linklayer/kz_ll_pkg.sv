@@ -20,7 +20,6 @@ package kz_ll_pkg;
   localparam int unsigned SetCheckWidth = 8;
   localparam int unsigned PayloadBits = $bits(kz_flit_t) - 1;
   localparam int unsigned CheckedBits = LinkFlitWidth - CrcWidth;
-  localparam int unsigned LlCounterWidth = 32;
 
   // CRC-24 over the 168 checked bits of a link flit, polynomial 0x864CFB, bit 167
   // first, zero start value, result inverted. The inversion keeps an all-zero
