@@ -20,7 +20,6 @@ package kz_ll_pkg;
   localparam int unsigned SetCheckWidth = 8;
   localparam int unsigned PayloadBits = $bits(kz_flit_t) - 1;
   localparam int unsigned CheckedBits = LinkFlitWidth - CrcWidth;
-  localparam int unsigned LlCounterWidth = 32;
 
   // CRC-24 over the 168 checked bits of a link flit, polynomial 0x864CFB, bit 167
   // first, zero start value, result inverted. The inversion keeps an all-zero
@@ -358,7 +357,10 @@ package kz_ll_pkg;
 
   // A chunk that passes as a training set named for this lane
   function automatic logic set_is_good(input chunk_t chunk, input phy_index_t lane);
+    // Only the checked fields are compared here
+    /* verilator lint_off UNUSEDSIGNAL */
     kz_ll_set_t set;
+    /* verilator lint_on UNUSEDSIGNAL */
     set = kz_ll_set_t'(chunk);
     return set.check == set_check(chunk[ChunkWidth-SetCheckWidth-1:0])
         && set.marker == SetMarker && set.reserved == '0 && set.lane == lane;
