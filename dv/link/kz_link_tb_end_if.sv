@@ -4,7 +4,7 @@ interface kz_link_tb_end_if
 (
   input logic clk_i
 );
-  logic        rst_n = 1'b0;
+  logic        rst_n = 1'b1;
   kz_flit_t    router_flit_i = '0;
   kz_credit_t  router_credit_i = '0;
   logic        router_ready_i = 1'b1;

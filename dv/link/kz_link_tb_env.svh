@@ -419,6 +419,16 @@ class kz_link_tb_env;
     return ended;
   endfunction
 
+  // Both ends' counters, for the log
+  task print_counters();
+    int unsigned values [2];
+    for (int index = 0; index < NumCounters; index++) begin
+      read_counter(EndA, index, values[EndA]);
+      read_counter(EndB, index, values[EndB]);
+      $display("counter %-18s A %0d, B %0d", counter_name(index), values[EndA], values[EndB]);
+    end
+  endtask
+
   // Final checks of every test
   task finish(string test);
     status_t status;
@@ -436,6 +446,7 @@ class kz_link_tb_env;
     end
     scoreboard.final_check();
     scoreboard.summary();
+    print_counters();
     for (int from = 0; from < 2; from++) begin
       if (scoreboard.delivered[from] < min_flits)
         tb_error($sformatf("only %0d flits from %s delivered, the test needs %0d", scoreboard.delivered[from],

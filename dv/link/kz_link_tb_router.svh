@@ -136,12 +136,13 @@ class kz_link_tb_router;
     up_q = up;
     up_run = up ? (up_run < 1000000 ? up_run + 1 : up_run) : 0;
 
-    // Flit from the link
+    // Flit from the link. The port still takes one in the cycle in which link_up falls.
     if (flit_in.valid === 1'b1) begin
       int lane;
       lane = int'(flit_in.lane);
-      if (!up) tb_error($sformatf("router %s: flit delivered while link_up is low", end_name(side)));
-      else if (!rx_live())
+      if (!up && fall_cycle != cycle)
+        tb_error($sformatf("router %s: flit delivered while link_up is low", end_name(side)));
+      else if (up && !rx_live())
         tb_error($sformatf("router %s: flit delivered %0d cycles after link_up rose, before the port listens",
                            end_name(side), up_run - 1));
       delivered++;
@@ -162,7 +163,7 @@ class kz_link_tb_router;
 
     // Credits from the link
     for (int lane = 0; lane < NumLanes; lane++)
-      if (credit_in.credit[lane] !== 1'b0) begin
+      if (credit_in.credit[lane] !== 1'b0 && !(!up && fall_cycle == cycle)) begin
         if (!up) tb_error($sformatf("router %s: credit on lane %0d while link_up is low", end_name(side), lane));
         else if (!rx_live())
           tb_error($sformatf("router %s: credit on lane %0d %0d cycles after link_up rose, before the port listens",

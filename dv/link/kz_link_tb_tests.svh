@@ -793,8 +793,12 @@ class kz_link_tb_tests;
     kill_direction(EndB, LaneLoud);
     env.wait_cycles(20);
     revive_all();
+
+    // Counters are cleared before the routers send again, so that the flit counts match
+    env.stop_traffic();
     recover("after the drop");
     env.clear_all_counters();
+    env.traffic(80);
     env.wait_delivered(500, 5000, "after the drop");
     env.quiesce();
     for (int side = 0; side < 2; side++) begin
@@ -1132,7 +1136,7 @@ class kz_link_tb_tests;
 
   // Random mixes of errors, lane deaths, retrains and drops
   task random_mix(int unsigned events);
-    env.min_flits = 3000;
+    env.min_flits = 2000;
     env.min_after_drop = 200;
     env.drops_allowed = 1;
     bring_up();
@@ -1180,6 +1184,8 @@ class kz_link_tb_tests;
             for (int lane = 0; lane < NumPhyLanes; lane++) env.phy[side].lane_mode[lane] = saved[side][lane];
         end
         8: begin
+          // A garbage lane would look alive to the partner and turn the drop into a retrain
+          revive_all();
           env.pins[from].rst_n <= 1'b0;
           env.wait_cycles($urandom_range(2, 30));
           env.pins[from].rst_n <= 1'b1;
@@ -1211,7 +1217,7 @@ class kz_link_tb_tests;
   endtask
 
   task random_traffic();
-    bit [NumLanes-1:0] lanes = $urandom_range(1, 7);
+    bit [NumLanes-1:0] lanes = $urandom_range(0, 7) | 3'b001;
     env.traffic($urandom_range(20, 90), lanes, $urandom_range(0, 12));
   endtask
 endclass

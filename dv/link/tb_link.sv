@@ -74,12 +74,18 @@ module tb_link;
     .ctl      (phy_ba)
   );
 
-  // Nothing leaves a link layer in reset. The first reset cycle is skipped, because reset is low
-  // from time zero with no falling edge.
-  function automatic void check_reset(string name, logic rst_n, int unsigned cycles, kz_ll_phy_t tx,
+  // Reset falls just after time zero, so that the asynchronous reset is taken before the first edge
+  initial begin
+    #0.5;
+    end_a.rst_n = 1'b0;
+    end_b.rst_n = 1'b0;
+  end
+
+  // Nothing leaves a link layer in reset
+  function automatic void check_reset(string name, logic rst_n, kz_ll_phy_t tx,
                                       logic link_up, kz_flit_t flit, kz_credit_t credit,
                                       kz_apb_rsp_t rsp);
-    if (rst_n === 1'b1 || cycles == 0) return;
+    if (rst_n === 1'b1) return;
     for (int lane = 0; lane < NumPhyLanes; lane++)
       if (tx[lane].valid !== 1'b0)
         kz_link_tb_pkg::tb_error($sformatf("%s in reset: lane %0d valid %b", name, lane, tx[lane].valid));
@@ -88,14 +94,10 @@ module tb_link;
                                          link_up, flit.valid, credit.credit, rsp.pready));
   endfunction
 
-  int unsigned reset_cycles_a = 0;
-  int unsigned reset_cycles_b = 0;
   always @(posedge clk) begin
-    reset_cycles_a <= end_a.rst_n === 1'b1 ? 0 : reset_cycles_a + 1;
-    reset_cycles_b <= end_b.rst_n === 1'b1 ? 0 : reset_cycles_b + 1;
-    check_reset("A", end_a.rst_n, reset_cycles_a, tx_a, end_a.link_up, end_a.router_flit_o,
+    check_reset("A", end_a.rst_n, tx_a, end_a.link_up, end_a.router_flit_o,
                 end_a.router_credit_o, end_a.apb_rsp);
-    check_reset("B", end_b.rst_n, reset_cycles_b, tx_b, end_b.link_up, end_b.router_flit_o,
+    check_reset("B", end_b.rst_n, tx_b, end_b.link_up, end_b.router_flit_o,
                 end_b.router_credit_o, end_b.apb_rsp);
   end
 
