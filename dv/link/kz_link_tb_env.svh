@@ -402,7 +402,8 @@ class kz_link_tb_env;
     if (check && !met) tb_error($sformatf("%s missed its target", name));
   endfunction
 
-  // Longest pause in deliveries at one end from a cycle on: the cycle it ended, counted from that cycle
+  // Longest pause in deliveries at one end from a cycle on: the cycle it ended, counted from that
+  // cycle. A pause that lasts until now has not ended.
   function int unsigned resume_time(int side, int unsigned from_cycle);
     int unsigned previous = from_cycle;
     int unsigned longest = 0;
@@ -416,6 +417,9 @@ class kz_link_tb_env;
       end
       previous = cycle;
     end
+
+    // Traffic that has not come back counts up to now
+    if (now() - previous > longest) ended = now() - from_cycle;
     return ended;
   endfunction
 
