@@ -529,6 +529,7 @@ module kz_ll_ctrl
   logic link_up_q;
   logic link_reset_q;
   logic resume_q;
+  logic resumed_retrain_q;
   seq_t resume_seq_q;
   logic link_up_d;
 
@@ -539,11 +540,13 @@ module kz_ll_ctrl
       link_up_q    <= 1'b0;
       link_reset_q <= 1'b0;
       resume_q     <= 1'b0;
+      resumed_retrain_q <= 1'b0;
       resume_seq_q <= '0;
     end else begin
       link_up_q    <= link_up_d;
       link_reset_q <= enter_down;
       resume_q     <= enter_active;
+      resumed_retrain_q <= state_q == StateRetrainConfig;
       if (enter_active) begin
         resume_seq_q <= (state_q == StateRetrainConfig) ? partner_expect_q : '0;
       end
@@ -600,7 +603,9 @@ module kz_ll_ctrl
   assign events_o     = events_q;
   assign irq_o        = irq_q;
 
-  assign flits_o      = state_q == StateActive;
+  // The first Active cycle sends one more config set, so that the transmitter
+  // takes its resume before the first slot
+  assign flits_o      = state_q == StateActive && !resume_q;
   assign sets_o       = is_test(state_q) || is_config(state_q) || state_q == StateActive;
   assign down_o       = enter_down || (state_q == StateDown && down_sending);
   assign tx_width_o   = tx_width_q;
@@ -608,9 +613,10 @@ module kz_ll_ctrl
 
   always_comb begin
     set_fields_o = '0;
-    set_fields_o.kind = is_test(state_q) ? SetTest : is_config(state_q) ? SetConfig : SetSpare;
-    set_fields_o.retrain = is_retrain(state_q);
-    set_fields_o.flag = is_config(state_q) && flag_q;
+    set_fields_o.kind = is_test(state_q) ? SetTest
+                      : (is_config(state_q) || resume_q) ? SetConfig : SetSpare;
+    set_fields_o.retrain = is_retrain(state_q) || (resume_q && resumed_retrain_q);
+    set_fields_o.flag = (is_config(state_q) && flag_q) || resume_q;
     set_fields_o.ready = router_ready_i;
     set_fields_o.expect_seq = rx_expect_i;
     set_fields_o.good = own_mask_q;

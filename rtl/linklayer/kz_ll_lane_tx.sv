@@ -50,7 +50,24 @@ module kz_ll_lane_tx
   phy_t                             phy_d;
   phy_t                             phy_q;
 
-  assign chunks = flit_i;
+  chunk_t       [ChunksPerFlit-1:1] held_q;
+
+  // The transmitter refreshes the header of its flit register every cycle, so
+  // at x2 and x1 the flit is taken at its first chunk and the later chunks come
+  // from our own copy. Otherwise chunks of two versions of the header would
+  // share one CRC.
+  always_ff @(posedge clk_i) begin
+    if (flit_take_o) begin
+      held_q <= flit_i[LinkFlitWidth-1:ChunkWidth];
+    end
+  end
+
+  always_comb begin
+    chunks[0] = flit_i[ChunkWidth-1:0];
+    for (int chunk = 1; chunk < ChunksPerFlit; chunk++) begin
+      chunks[chunk] = (phase_q == '0) ? flit_i[chunk*ChunkWidth+:ChunkWidth] : held_q[chunk];
+    end
+  end
 
   // Slot phase
   always_comb begin
@@ -71,7 +88,7 @@ module kz_ll_lane_tx
     end
   end
 
-  assign flit_take_o = flits_i && last_chunk;
+  assign flit_take_o = flits_i && phase_q == '0;
 
   // Lane map
   for (genvar lane = 0; lane < NumPhyLanes; lane++) begin : g_map

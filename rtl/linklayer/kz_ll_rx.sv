@@ -453,10 +453,11 @@ module kz_ll_rx
   end
 
   // verilog_format: off
+  // The router still takes a flit or credit in the cycle in which link_up falls
   a_flit_only_while_up : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    router_flit_o.valid |-> link_up_i);
+    !link_up_i |=> !router_flit_o.valid);
   a_credit_only_while_up : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (router_credit_q != '0) |-> link_up_i);
+    !link_up_i |=> router_credit_q == '0);
   a_pass_is_deliver : assert property (@(posedge clk_i) disable iff (!rst_ni)
     router_valid_q |-> rx_deliver_q == $past(rx_deliver_q) + 1'b1);
   a_deliver_steps_by_one : assert property (@(posedge clk_i) disable iff (!rst_ni)
