@@ -6,11 +6,12 @@ set apb_input_min 40
 set apb_output_max 400
 set apb_output_min -20
 
-# Every router-side and PHY port is a register at one end and a short wire to
-# the other end, so both directions get the same 150 ps for clock to output and
-# wire, and the far register keeps the rest of the period.
-set register_port 150
+# Router-side and PHY ports get the budgets of the router's network ports, 400 ps
+# on each side of a register-to-register crossing, so the two blocks' constraints
+# meet without a gap.
+set register_input_max 400
 set register_input_min 40
+set register_output_max 400
 set register_output_min -20
 
 # Clock
@@ -37,9 +38,9 @@ set apb_outputs [get_ports {
 }]
 
 # Router and PHY ports
-set_input_delay -max $register_port -clock clk $register_inputs
+set_input_delay -max $register_input_max -clock clk $register_inputs
 set_input_delay -min $register_input_min -clock clk $register_inputs
-set_output_delay -max [expr {$clock_period - $register_port}] -clock clk $register_outputs
+set_output_delay -max $register_output_max -clock clk $register_outputs
 set_output_delay -min $register_output_min -clock clk $register_outputs
 
 # Management, with the router's budgets
