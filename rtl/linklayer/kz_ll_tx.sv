@@ -73,20 +73,29 @@ module kz_ll_tx
 
   typedef struct packed {
     logic  found;
-    slot_t offset;
+    logic  wrap;
+    slot_t slot;
   } oldest_t;
 
-  // Oldest marked slot of the window [first, first + count), as an offset
-  function automatic oldest_t oldest_marked(input slot_mask_t marks, input slot_t first,
-                                            input seq_t count);
-    slot_mask_t rotated;
+  // Oldest marked slot from the acknowledged one on, wrapping once. Marks are
+  // cleared as their slots are freed, so every mark lies in the window, and the
+  // search needs neither a rotation nor the window's length.
+  function automatic oldest_t oldest_marked(input slot_mask_t marks, input slot_t first);
+    slot_mask_t upper;
     oldest_t    oldest;
-    rotated = slot_mask_t'({marks, marks} >> first);
-    oldest  = '0;
-    for (int offset = Depth - 1; offset >= 0; offset--) begin
-      if (rotated[offset] && seq_t'(offset) < count) begin
-        oldest.found  = 1'b1;
-        oldest.offset = slot_t'(offset);
+    upper  = marks & ~((slot_mask_t'(1) << first) - 1'b1);
+    oldest = '0;
+    for (int slot = Depth - 1; slot >= 0; slot--) begin
+      if (marks[slot]) begin
+        oldest.found = 1'b1;
+        oldest.wrap  = 1'b1;
+        oldest.slot  = slot_t'(slot);
+      end
+    end
+    for (int slot = Depth - 1; slot >= 0; slot--) begin
+      if (upper[slot]) begin
+        oldest.wrap = 1'b0;
+        oldest.slot = slot_t'(slot);
       end
     end
     return oldest;
@@ -131,6 +140,7 @@ module kz_ll_tx
   logic           resume_in_range;
   logic           resume;
   slot_mask_t     nak_mask;
+  slot_mask_t     freed_mask;
   slot_mask_t     pick_onehot;
   oldest_t        oldest_all;
   oldest_t        oldest_other;
@@ -207,14 +217,15 @@ module kz_ll_tx
   end
 
   // NAKed numbers still in the window, against the acknowledgment before this
-  // cycle's. A mark left on a slot that this cycle frees lies outside every
-  // later window and is cleared when the slot is written again.
+  // cycle's, and the slots that this cycle's acknowledgment frees. The ack is
+  // taken first, so a NAK never marks a freed slot.
   always_comb begin
     seq_t nak_start;
     nak_start = seq_distance(tx_ack_q, peer_i.nak.first);
     for (int unsigned slot = 0; slot < Depth; slot++) begin
       seq_t offset;
       offset = seq_t'(slot_t'(slot) - ack_slot);
+      freed_mask[slot] = ack_accepted && offset < seq_distance(tx_ack_q, peer_i.ack);
       nak_mask[slot] = peer_i.valid && peer_i.nak.valid && offset < sent_count &&
         seq_distance(nak_start, offset) <= seq_t'(peer_i.nak.count_minus_one);
     end
@@ -244,7 +255,7 @@ module kz_ll_tx
   // Replay marks. Sending a flit clears its mark even when a NAK names it
   // again in the same cycle, because it is on its way.
   always_comb begin
-    mark_d = mark_q | nak_mask;
+    mark_d = (mark_q | nak_mask) & ~freed_mask;
     if (timer_mark) begin
       mark_d[ack_slot] = 1'b1;
     end
@@ -290,8 +301,8 @@ module kz_ll_tx
     pick_onehot[pick_q.seq[SlotWidth-1:0]] = 1'b1;
   end
 
-  assign oldest_all = oldest_marked(mark_q, ack_slot, sent_count);
-  assign oldest_other = oldest_marked(mark_q & ~pick_onehot, ack_slot, sent_count);
+  assign oldest_all = oldest_marked(mark_q, ack_slot);
+  assign oldest_other = oldest_marked(mark_q & ~pick_onehot, ack_slot);
   assign oldest = load_replay ? oldest_other : oldest_all;
 
   always_comb begin
@@ -299,7 +310,7 @@ module kz_ll_tx
     if (oldest.found && !resume) begin
       pick_d.valid  = 1'b1;
       pick_d.replay = 1'b1;
-      pick_d.seq    = tx_ack_q + seq_t'(oldest.offset);
+      pick_d.seq    = {tx_ack_q[SeqWidth-1] ^ oldest.wrap, oldest.slot};
     end else if (tx_send_d != tx_next_d) begin
       pick_d.valid   = 1'b1;
       pick_d.forward = tx_send_d == tx_next_q;
@@ -455,13 +466,13 @@ module kz_ll_tx
 
   // Assertions
 `ifndef SYNTHESIS
-  localparam bit DepthFits = Depth == (1 << SlotWidth) && Depth <= Window &&
+  localparam bit DepthFits = Depth == (1 << SlotWidth) && Depth == Window &&
       MaxOccupancy < Depth;
 
   initial begin
     a_depth_fits :
     assert (DepthFits)
-    else $fatal(1, "replay depth must be a power of two within the window, above the credits");
+    else $fatal(1, "replay depth must be half the sequence space and above the credits");
   end
 
   a_occupancy_bounded :
