@@ -145,3 +145,9 @@ $(LINK_PERF)/%.done: FORCE
 	-cd $(LINK_PERF)/$* && \
 	  $(call sim_run,$(LINK_TB_F),tb_link,$(word 1,$(LINK_PERF_$*)),$(wordlist 2,99,$(LINK_PERF_$*)),$(LINK_PERF)/$*/sim.log)
 	@touch $@
+
+# Elaboration only, used to tell a mutant that does not build from one that is caught
+$(BUILD_DIR)/compile/link_%.ok: FORCE
+	@mkdir -p $(BUILD_DIR)/compile
+	@cd $(BUILD_DIR)/compile && $(call sim_compile,$(LINK_TB_F),tb_link,$(BUILD_DIR)/compile/link_$*.log)
+	@touch $@

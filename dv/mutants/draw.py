@@ -18,12 +18,14 @@ UNITS = {
     "rtl/local": "unit_local_if",
     "rtl/regs": "unit_regs",
     "rtl/link": "unit_link_monitor",
+    "rtl/linklayer": "link_random_1",
 }
 
 # Files whose own unit test is not their folder's
 FILE_TESTS = {
     "rtl/reconfig/kz_mailbox.sv": "unit_mailbox",
     "rtl/input/kz_route_minimal.sv": "unit_route_minimal",
+    "rtl/linklayer/kz_ll_regs.sv": "link_regs",
 }
 
 # Fixed operator list, tried in this order on a drawn line
