@@ -548,8 +548,11 @@ retrain tests it again.
 Active
 ~~~~~~
 
-From the first cycle of Active the lanes in use carry link flits at the
-transmit width, and every slot carries one, idle when there is nothing else.
+The first cycle of Active sends one more config set on every lane, with the
+flag, so that the transmitter takes its resume before the first slot. From the
+second cycle the lanes in use carry link flits at the transmit width, every
+slot carries one, idle when there is nothing else, and the other lanes carry
+spare sets.
 The receiver needs to know where a flit starts at x2 and x1. The boundary is
 set by the last good set seen on the first lane in use, and the chunk after it
 is chunk 0. Good config sets still arriving after the entry to Active are ignored
@@ -558,10 +561,11 @@ link flit of this Active period has been received. After that, sets never move
 the boundary.
 
 A slot is counted for the error rate and can be a CRC error only once all its
-chunks are in. A slot whose flit fails its CRC while the first lane in use
-carries a good set in any cycle of that slot is taken as training sets. It is
-not a slot and not a CRC error. A flit that passes its CRC is a link flit whatever its first chunk looks
-like.
+chunks are in. When the chunk on the first lane in use in the last cycle of a
+slot passes as a good training set, the slot is taken as training sets: it is
+neither passed on nor counted as a CRC error. A link flit whose chunk there
+happens to pass as a set (about one flit in 2^33 of random content) is
+therefore lost like a corrupted one and repaired by replay.
 
 Retrain causes
 ~~~~~~~~~~~~~~
@@ -610,15 +614,21 @@ retrain limit instead. It is then not counted as a retrain, and
 Entry to RetrainTest counts the cause and sets ``IRQ_STATUS.RETRAIN``.
 
 In RetrainTest and RetrainConfig the link goes Down on the causes below, and
-in particular on a good test or config set with ``retrain`` = 0, because the
-partner has lost its replay state. A first training that receives sets with
-``retrain`` = 1 simply keeps training, since the partner will go down on ours.
+in particular on a good test set with ``retrain`` = 0, because the partner has
+lost its replay state. Config sets with ``retrain`` = 0 are ignored there,
+because the partner's last config sets of a first training can still arrive
+when a retrain begins right after the link came up. For the same reason only
+sets with ``retrain`` = 1 open or keep a lane's test window in a retrain. A
+first training that receives sets with ``retrain`` = 1 simply keeps training,
+since the partner will go down on ours.
 
 Down causes
 ~~~~~~~~~~~
 
 A down cause in the same cycle as a retrain cause wins. When several down
-causes hold in one cycle, the lowest code is recorded and counted.
+causes hold in one cycle, the first in this order is recorded and counted:
+firmware, router not ready, partner down sets, lanes lost, a partner that lost
+its replay state (partner), training failed, retrain limit.
 
 .. list-table::
    :header-rows: 1
@@ -652,8 +662,8 @@ causes hold in one cycle, the lowest code is recorded and counted.
    * - 6
      - partner
      - two consecutive good down sets on one lane, four consecutive good test
-       sets with ``retrain`` = 0 on one lane (Active), a good test or config
-       set with ``retrain`` = 0 (retrain states)
+       sets with ``retrain`` = 0 on one lane (Active), a good test set with
+       ``retrain`` = 0 (retrain states)
      - every state but Disabled and Down
 
 A first training ignores the loss of valid. If the partner never answers, its
@@ -1164,7 +1174,7 @@ Coinciding events
    * - A retrain cause and a down cause in one cycle
      - Down
    * - Two down causes in one cycle
-     - the lowest code is counted and recorded
+     - the first in the order given under Down causes is counted and recorded
    * - A retrain cause beyond the retrain limit
      - Down (retrain limit), no retrain counted
    * - ``CTRL.RETRAIN`` written outside Active
