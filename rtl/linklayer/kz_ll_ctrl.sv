@@ -316,9 +316,24 @@ module kz_ll_ctrl
   logic         window_end;
   logic         error_rate;
 
+  logic         error_limit_hit;
+  logic         error_rate_q;
+
   assign window_end = slot_q && slot_count_q + 1'b1 >= settings_i.error_window;
-  assign error_rate = crc_error_q && (ErrorLimitWidth + 1)'(error_count_q) + 1'b1
+  assign error_limit_hit = crc_error_q && (ErrorLimitWidth + 1)'(error_count_q) + 1'b1
       >= (ErrorLimitWidth + 1)'(settings_i.error_limit);
+
+  // The error-rate cause acts one cycle after the error that reaches the limit,
+  // which keeps the count and compare off the path into the lane registers
+  assign error_rate = error_rate_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_rate_q <= 1'b0;
+    end else begin
+      error_rate_q <= state_q == StateActive && state_d == StateActive && error_limit_hit;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
