@@ -468,9 +468,9 @@ Test phase
 
 Each receive lane is tested on its own. At the start of the phase every lane is
 undecided. A lane's window opens at its first good test or config set of the
-phase (the ``retrain`` bit does not matter here). The lane passes when the
-``TEST_TIME`` cycles from the window opening all carry a good test or config
-set with ``phy_lane_ok_i`` high. Any other cycle in the window fails it, and a
+phase, which in a retrain must carry ``retrain`` = 1 (see Retrain causes). The
+lane passes when the ``TEST_TIME`` cycles from the window opening all carry
+such a set with ``phy_lane_ok_i`` high. Any other cycle in the window fails it, and a
 lane whose ``phy_lane_ok_i`` is low in any cycle of the phase fails at once. The
 partner starts its sets on every lane in the same cycle, so the windows of
 working lanes open together: a lane whose window has not opened by the cycle in
