@@ -12,8 +12,10 @@ module tb_ll_rx;
   // read of the hold RAM take three, and we allow one more.
   localparam int HeldLatency = 4;
 
-  // A NAK repeat may come this many cycles late, and one early, because the
-  // timer's restart point is only seen through registered outputs
+  // Two NAK requests in a row are exactly NakRepeat cycles apart. After an
+  // advance of rx_expect or entry to Active the repeat may come one cycle early
+  // or this many late, because that restart point is only seen through a
+  // registered output or an input.
   localparam int NakSlack = 2;
 
   // Partner transmitter of the random test
@@ -36,7 +38,8 @@ module tb_ll_rx;
   typedef enum int {
     MarkQuiet,
     MarkAdvance,
-    MarkNak,
+    MarkNewNak,
+    MarkRepeat,
     NumMarks
   } mark_e;
 
@@ -230,7 +233,7 @@ module tb_ll_rx;
 
   // Expected pulses
   function automatic longint channel_key(input int at, input int channel);
-    return longint'(at) * NumChannels + channel;
+    return longint'(at) * NumChannels + longint'(channel);
   endfunction
 
   function automatic void put(input int channel, input logic [31:0] value);
@@ -281,13 +284,13 @@ module tb_ll_rx;
     int stop;
     int key;
     stop = top_abs;
-    if (store.first(key)) begin
+    if (store.first(key) != 0) begin
       do begin
         if (key > expect_abs) begin
           stop = min_int(stop, key);
           break;
         end
-      end while (store.next(key));
+      end while (store.next(key) != 0);
     end
     return make_nak(expect_abs, max_int(stop - expect_abs, 1));
   endfunction
@@ -493,7 +496,7 @@ module tb_ll_rx;
 
   // New-range NAKs have a fixed lag, repeats come NakRepeat cycles after the
   // last request or advance of rx_expect while a number is missing
-  function automatic void check_naks(input bit was_missing, input kz_ll_nak_t repeat_before);
+  function automatic bit check_naks(input bit was_missing, input kz_ll_nak_t repeat_before);
     logic [32:0] now_expected;
     logic [32:0] previous;
     bit matched;
@@ -536,6 +539,11 @@ module tb_ll_rx;
           age <= nak_repeat + NakSlack && (nak_req == repeat_before || nak_req == repeat_value())) begin
         repeats_seen++;
         repeat_offsets[mark_kind][age-nak_repeat+1]++;
+        if ((mark_kind == MarkNewNak || mark_kind == MarkRepeat) && age != nak_repeat) begin
+          fail($sformatf("NAK repeat %0d cycles after the previous %s NAK request, expected %0d",
+                         age, (mark_kind == MarkRepeat) ? "repeated" : "new", nak_repeat));
+        end
+        return 1'b1;
       end else begin
         fail($sformatf("nak_req_o first %0d count %0d not expected (%0d cycles after the last mark, expect %0d top %0d, repeat would be first %0d count %0d)",
                        nak_req.first, nak_req.count_minus_one + 1, age, seq_t'(expect_abs),
@@ -547,12 +555,14 @@ module tb_ll_rx;
                      seq_t'(expect_abs), seq_t'(top_abs)));
       mark_cycle = cycle;
     end
+    return 1'b0;
   endfunction
 
   // One cycle of outputs, in the order the model needs them
   function automatic void observe();
     int due_then[NumLanes];
     bit was_missing;
+    bit repeated;
     kz_ll_nak_t repeat_before;
 
     for (int lane = 0; lane < NumLanes; lane++) begin
@@ -586,12 +596,12 @@ module tb_ll_rx;
     check_channel(ChDup, duplicate, '0);
     check_channel(ChPeer, peer.valid, 32'(peer));
     check_channel(ChReceived, router_flit.valid, '0);
-    check_naks(was_missing, repeat_before);
+    repeated = check_naks(was_missing, repeat_before);
 
     // Restart points of the NAK repeat
     if (nak_req.valid) begin
       mark_cycle = cycle;
-      mark_kind  = MarkNak;
+      mark_kind  = repeated ? MarkRepeat : MarkNewNak;
     end else if (expect_moved) begin
       mark_cycle = cycle;
       mark_kind  = MarkAdvance;
@@ -1038,7 +1048,6 @@ module tb_ll_rx;
   task automatic test_credits();
     int n;
     int paid_before[NumLanes];
-    kz_ll_flit_t value;
     begin_test("credits");
     link_start(0);
     n = next_number;
@@ -1218,7 +1227,7 @@ module tb_ll_rx;
     rng = new(seed);
     set_nak_repeat(repeat_cycles);
     link_drop(3);
-    link_start(0);
+    link_start(rng.chance(60) ? 0 : (rng.chance(50) ? 1 : 3));
     tx_ack = 0;
     tx_send = 0;
     tx_next = 0;
@@ -1506,7 +1515,8 @@ module tb_ll_rx;
              repeats_seen);
     for (int kind = 0; kind < NumMarks; kind++) begin
       $display("NAK repeats after %s: %0d early by 1, %0d on time, %0d late by 1, %0d late by 2",
-               kind == MarkNak ? "a NAK" : (kind == MarkAdvance ? "an advance" : "entry to Active"),
+               kind == MarkRepeat ? "a repeat" : (kind == MarkNewNak ? "a new NAK" :
+               (kind == MarkAdvance ? "an advance" : "entry to Active")),
                repeat_offsets[kind][0], repeat_offsets[kind][1], repeat_offsets[kind][2],
                repeat_offsets[kind][3]);
     end
