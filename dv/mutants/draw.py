@@ -26,6 +26,7 @@ FILE_TESTS = {
     "rtl/reconfig/kz_mailbox.sv": "unit_mailbox",
     "rtl/input/kz_route_minimal.sv": "unit_route_minimal",
     "rtl/linklayer/kz_ll_regs.sv": "link_regs",
+    "rtl/linklayer/kz_ll_rx.sv": "unit_ll_rx",
 }
 
 # Fixed operator list, tried in this order on a drawn line

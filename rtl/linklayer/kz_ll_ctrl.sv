@@ -471,7 +471,7 @@ module kz_ll_ctrl
       end
 
       StateDown: begin
-        if (backoff_done && control_i.enable && router_ready_i) begin
+        if (backoff_done && !down_sending && control_i.enable && router_ready_i) begin
           state_d = StateTrainTest;
         end else if (!control_i.enable && !down_sending) begin
           state_d = StateDisabled;

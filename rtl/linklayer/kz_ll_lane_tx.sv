@@ -3,9 +3,10 @@
 // In the active state the chunks of the transmitter's flit go out on the lanes
 // of the transmit width, all four at x4, the two lowest of the mask at x2 (the
 // lower one takes chunks 0 and 2) and one lane at x1, and every other lane
-// sends spare sets. The flit is read straight from the transmitter's flit
-// register, which holds it until flit_take in the last cycle of its slot.
-// Every lane output is a register, so phy_tx_o leaves the block from flops.
+// sends spare sets. The flit is taken from the transmitter's flit register at
+// the first chunk of its slot, and at x2 and x1 the later chunks come from our
+// own copy. Every lane output is a register, so phy_tx_o leaves the block from
+// flops.
 module kz_ll_lane_tx
   import kz_ll_pkg::*;
 #(

@@ -353,8 +353,12 @@ module kz_ll_rx
       end else begin
         nak_req_q.valid <= 1'b0;
       end
-      if (!waiting || !active_i || progress_q || repeat_due) begin
+      // progress_q is a cycle late, so the timer restarts from 1 to count from
+      // the NAK or the advance itself, as it does from a repeat
+      if (!waiting || !active_i || repeat_due) begin
         nak_timer_q <= '0;
+      end else if (progress_q) begin
+        nak_timer_q <= NakRepeatWidth'(1);
       end else if (!timer_next[NakRepeatWidth]) begin
         nak_timer_q <= timer_next[NakRepeatWidth-1:0];
       end
