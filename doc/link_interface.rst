@@ -493,7 +493,11 @@ at the start of the phase, rises at the first good config set from the partner
 on any lane and stays high for the rest of the phase. From the latest good
 config set, the lowest-numbered lane first when several arrive in one cycle,
 the end records the partner's good mask, expected number, ready bit and flag.
-These records are cleared at the start of every config phase.
+The recorded flag is cleared at the start of every config phase, so every
+other record is written again by a config set of the new phase before the end
+can enter Active. A good config set whose good mask is empty sends the link
+Down with cause training failed at once. ``STATUS.PARTNER_READY`` shows the
+recorded ready bit, which reads 0 after a reset and from an entry to Down.
 
 The end enters Active when all of these hold in one cycle:
 
@@ -501,9 +505,9 @@ The end enters Active when all of these hold in one cycle:
 * its own flag has gone out in at least ``FLAG_COUNT`` consecutive cycles,
 * ``router_ready_i`` is high and the recorded partner ready bit is 1.
 
-At that point, an empty recorded partner mask sends the link Down with cause
-training failed instead. So does, after a retrain, a partner expected number
-outside [tx_ack, tx_next] (see Replay).
+After a retrain, a partner expected number outside [tx_ack, tx_next] sends the
+link Down with cause training failed two cycles after the entry to Active (see
+Replay).
 
 The flag rule makes both ends wait until each has seen the other's flag, even
 when one flagged set is corrupted, and both enter Active within one set latency
@@ -615,9 +619,10 @@ Entry to RetrainTest counts the cause and sets ``IRQ_STATUS.RETRAIN``.
 
 In RetrainTest and RetrainConfig the link goes Down on the causes below, and
 in particular on a good test set with ``retrain`` = 0, because the partner has
-lost its replay state. Config sets with ``retrain`` = 0 are ignored there,
-because the partner's last config sets of a first training can still arrive
-when a retrain begins right after the link came up. For the same reason only
+lost its replay state. Config sets with ``retrain`` = 0 do not send the link
+Down there, because the partner's last config sets of a first training can
+still arrive when a retrain begins right after the link came up. In
+RetrainConfig they count like any config set. For the same reason only
 sets with ``retrain`` = 1 open or keep a lane's test window in a retrain. A
 first training that receives sets with ``retrain`` = 1 simply keeps training,
 since the partner will go down on ours.
@@ -779,7 +784,10 @@ The receiver repeats a NAK while a range stays missing. In Active, while ``rx_ex
 ``rx_expect`` has not advanced for ``NAK_REPEAT`` cycles since the last NAK
 request or advance, the receiver requests a NAK of [``rx_expect``, the first
 present slot after it or ``rx_top``), at most 16 flits, and starts again. The
-repeat timer restarts on entry to Active. ``NAK_SENT`` counts the link flits
+first present slot is taken from a search one cycle old, so a repeated range
+can also name a flit that arrived in the cycle before. Such a flit is sent
+again and dropped as a duplicate. The repeat timer restarts on entry to
+Active. ``NAK_SENT`` counts the link flits
 that carry a NAK.
 
 Retrain and link reset
@@ -787,12 +795,17 @@ Retrain and link reset
 
 On entry to Active after a retrain the transmitter resumes from the partner's
 recorded expected number *e*. It frees every flit below *e*, clears its replay
-marks, its pending NAK and its replay timer, and sends again in order from
-*e* (``tx_ack`` = ``tx_send`` = *e*). Flits the partner already holds arrive
+marks and its replay timer, sends one idle flit and then sends again in order
+from *e* (``tx_ack`` = ``tx_send`` = *e*). A NAK request still pending from
+before the retrain goes out in the first link flit. It names only numbers below
+*e* or numbers not yet sent again, so the partner's transmitter marks nothing
+for it. Flits the partner already holds arrive
 as duplicates and are dropped. Nothing is lost, duplicated or reordered at the
-router by a retrain. An *e* outside [tx_ack, tx_next] is a protocol error, and
-the link goes Down (training failed) instead of entering Active. On entry to
-Active from a first training *e* is taken as 0.
+router by a retrain. An *e* outside [tx_ack, tx_next] is a protocol error. The
+transmitter keeps its numbers, and the link goes Down (training failed) two
+cycles after the entry to Active, so ``link_up_o`` shows a pulse of that length,
+which the router ignores because of its hold time. On entry to Active from a
+first training *e* is taken as 0.
 
 Entry to Down, and the block's reset, perform a link reset. All numbers become
 0, the replay marks, the present bits and the pending NAK are cleared, and the
