@@ -630,10 +630,15 @@ since the partner will go down on ours.
 Down causes
 ~~~~~~~~~~~
 
-A down cause in the same cycle as a retrain cause wins. When several down
-causes hold in one cycle, the first in this order is recorded and counted:
-firmware, router not ready, partner down sets, lanes lost, a partner that lost
-its replay state (partner), training failed, retrain limit.
+When several causes hold in one cycle, the first in this order acts and is
+recorded and counted. In Active: firmware, router not ready, partner down sets,
+lanes lost, a bad resume number (training failed), and then the retrain causes
+in their order, where the partner cause with ``retrain`` = 0 sets is a Down
+(partner) and a retrain beyond the limit a Down (retrain limit). In the
+training and retrain states: firmware, router not ready (retrain states),
+partner down sets, lanes lost (retrain states), a good test set with
+``retrain`` = 0 (partner, retrain states), the training timer, and then the
+phase rules below.
 
 .. list-table::
    :header-rows: 1
@@ -1185,7 +1190,7 @@ Coinciding events
    * - Two retrain causes in one cycle
      - the first in the order of the retrain causes is counted and recorded
    * - A retrain cause and a down cause in one cycle
-     - Down
+     - as in the order given under Down causes
    * - Two down causes in one cycle
      - the first in the order given under Down causes is counted and recorded
    * - A retrain cause beyond the retrain limit
