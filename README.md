@@ -9,6 +9,11 @@ channel per port plus a one-slot control lane, recovers from deadlock over
 up*/down* escape routes, and keeps two table banks so that firmware can load a
 new table epoch while the old one is in use.
 
+The repository also holds the router's companion block, the flit-mode link
+layer `kz_link`, which sits at each end of a cable and faces one router network
+port. It is described under [Link layer](#link-layer) below. The router is the
+block of release 1.0; the link layer is not yet part of a release.
+
 ```
                 +----------------------------------------------------------------+
    APB4 ------->| kz_regs ----- kz_reconfig_ctrl ---- kz_route_table             |
@@ -50,25 +55,27 @@ specification is built.
 
 | Folder | Content |
 |---|---|
-| `rtl/` | RTL, one module per file, file list `rtl/kz_router.f` |
-| `dv/` | unit testbenches (`dv/unit`), network testbench (`dv/tb`), gate-level tests (`dv/gate`), coverage (`dv/cov`), mutants, test inputs |
-| `doc/` | interface specification, microarchitecture, design review, epoch protocol, test plan |
-| `model/` | Murphi models of the table-epoch protocol |
+| `rtl/` | RTL, one module per file, file lists `rtl/kz_router.f` (router) and `rtl/kz_link.f` (link layer, in `rtl/linklayer`) |
+| `dv/` | unit testbenches (`dv/unit`), network testbench (`dv/tb`), link layer testbench (`dv/link`), gate-level tests (`dv/gate`), coverage (`dv/cov`), mutants, test inputs |
+| `doc/` | interface specification, microarchitecture, design review, epoch protocol, test plan, and the link layer's interface specification, microarchitecture, replay model and test plan (`doc/link_*.rst`) |
+| `model/` | Murphi models of the table-epoch protocol and of the link replay protocol |
 | `formal/` | SymbiYosys proofs and their harnesses, and the equivalence proof of one mutant |
 | `syn/` | timing constraints, layout settings for ASAP7 (`syn/asap7`) and the layout report reader |
-| `sw/include/` | C register header |
+| `sw/include/` | C register headers of the router and the link layer |
 | `tools/` | everything that names the team's tools; see `tools/README.rst` |
 
 ## Running
 
 The test command is `make ci`. It runs lint (Verilator and slang on the three
-builds), the synthesis lint (`elab`), the unit and network tests in the
-simulator, the mutants, the formal proofs (`make formal`) and coverage (`make
+router builds and the link layer), the synthesis lint (`elab`), the unit,
+network and link layer tests in the simulator, the mutants, the formal proofs (`make formal`) and coverage (`make
 coverage`, which also runs every network test of `make test-net` in Verilator),
 and ends with one summary. `make synth` synthesizes and times the full router
 (`make synth SYNTH_SEED=n` with another synthesis seed), `make perf` runs the
 network measurements, `make test-net-long` the longer network runs, and `make
-model` the Murphi models. `make pnr`, outside CI, lays out the whole router
+model` the Murphi models. `make test-link` runs the link layer's tests alone,
+`make perf-link` its measurements and `make synth-link` synthesizes and times
+it. `make pnr`, outside CI, lays out the whole router
 flat on ASAP7 and checks it: layout to GDS with both corners timed, equivalence
 of the routed netlist to the RTL, and two gate-level runs of the synthesized
 netlist (`tools/README.rst` lists the steps and the tool that runs each).
@@ -287,3 +294,62 @@ Defects and weaknesses:
   one-flit packets saturates near 0.25 flits/node/cycle (design review R8) is
   conservative: the sweep measures 0.404 accepted at 0.4 offered and 0.446 at
   0.5.
+
+## Link layer
+
+`kz_link` is the flit-mode link layer that each router network port faces. Two
+instances, one at each end of a cable, carry the router's flits in 192-bit link
+flits protected by a CRC-24 over four 48-bit PHY lanes, repair a corrupted flit
+by selective replay, and keep the link up at x2 or x1 when lanes fail. Toward
+the router each instance shows the router's network port mirrored (flit, one
+credit wire per lane, `link_up`, the router's `ready`), and the router does not
+change for it. Its interface specification is `doc/link_interface.rst`.
+
+```
+                  +---------------------------------------------------------+
+   router flit -->| kz_ll_tx ------------------> kz_ll_lane_tx --------------|--> 4 PHY lanes
+   credits    --->| (sequence numbers, 32-entry   (steering x4/x2/x1,       |    (valid + 48 bits)
+                  |  replay buffer, NAK and timer   training, down and       |
+                  |  replays, credit counts, CRC)   spare sets)              |
+                  |        ^ ack, NAK                                        |
+                  |        |                                                 |
+   router flit <--| kz_ll_rx <------------------- kz_ll_lane_rx <------------|--- 4 PHY lanes
+   credits    <---| (CRC check, order, 32-entry   (reassembly, set check,   |    + lane_ok
+   link_up    <---|  hold buffer, NAKs, credits)   per-lane test)           |
+                  |                                                         |
+   APB4 --------->| kz_ll_regs <----------------> kz_ll_ctrl                 |
+   irq_o <--------| (settings, counters, irq)      (states, training,       |
+                  |                                 retrain, down, link_up)  |
+                  +---------------------------------------------------------+
+```
+
+### Features
+
+| Feature | State |
+|---|---|
+| 192-bit link flit with CRC-24 (polynomial 0x864CFB, Hamming distance 4 over the flit, checked exhaustively by `unit_ll_crc`), data and idle flits carrying acknowledgment, NAK and credit running counts | built |
+| Transmitter: 6-bit sequence numbers, 32-entry replay buffer (1R1W, three `fakeregfile_32x46` each in layout), bypass at x4, replay of NAKed flits oldest first, replay timer and its limit | built |
+| Receiver: CRC check and order decision in one stage, 32-entry hold buffer, NAK of missing ranges and its repeat, duplicates dropped after their fields are used, credit differences paid as pulses | built |
+| Lanes: x4, x2 on the two lowest good lanes, x1, each direction at its own width; training sets with their own check, down and spare sets | built |
+| Training in two phases with the flag rule (design review L2), lane test windows opened by the partner's first good set (L3), retrain on lane loss, error rate, replay limit, firmware and the partner, L4 rule, every down cause with back-off | built |
+| Sequence and credit restart at each link-up after a drop or reset (L1), `link_up` skew within the router's 8 cycles, held low while either router is not ready | built |
+| APB4 registers: control, status, causes, every programmable time and limit, 19 saturating counters, interrupt; C header `sw/include/kz_link_regs.h` | built |
+| Murphi models of the replay protocol and the configuration handshake (`make model`) | built |
+
+### Measured results
+
+The figures below come from the link layer's testbench (two `kz_link` through a
+PHY model with P cycles per lane, router-side models with 16, 10 and 1 credits)
+in the team simulator, and from synthesis at the ASAP7 slow corner.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Rate at x4 | one router flit per cycle each way | 1.000 flits/cycle | `make perf-link` (`rate_x4`) |
+| Rate at x2 and x1 | one flit per 2 and per 4 cycles | 0.500 and 0.250 flits/cycle | `make perf-link` (`rate_x2`, `rate_x1`) |
+| Latency at x4, router pin to router pin | 3 + P cycles | 4 cycles at P = 1, 6 at P = 3 | `make perf-link` (`latency_p1`, `latency_p3`) |
+| Extra delay of one corrupted data flit | at most 2(3 + P) + 4 | 11 cycles at P = 1 (bound 12), 15 at P = 3 (bound 16) | `make perf-link` (`crc_one_p1`, `crc_one_p3`) |
+| One flit in 1,000 corrupted, saturated adaptive stream | at least 0.95 of the clean rate | 0.991 | `make perf-link` (`error_rate`) |
+| Lane death under traffic | `link_up` high, nothing lost, resume within TestTime + 128 = 192 cycles | nothing lost, `link_up` high, traffic at x2 106 cycles after the death | `make perf-link` (`lane_death`) |
+| Cable death | `link_up` low at both ends within 64 cycles, skew at most 8 | 4 cycles at each end, skew 0 | `make perf-link` (`cable_death`) |
+| Both ends enabled to `link_up` | within TestTime + 128 = 192 cycles, skew at most 8 | 91 to 95 cycles, skew 0 | `make perf-link` (`enable`) |
+| Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack | +27.9 ps (receiver, rx_expect into the registered first-present search); 14,362 cells, 2,416 registers, 6 register-file macros, 2,641 um2 | `make synth-link` |
