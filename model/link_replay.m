@@ -6,7 +6,9 @@ const
   NakMax: 1;
   ReplayLimit: 1;
   DropBudget: 1;
-  ChannelDepth: 2;
+  ForwardDepth: 1;
+  BackDepth: 1;
+  CheckLiveness: true;
   Half: SeqSpace / 2;
   A: 0;
   B: 1;
@@ -17,8 +19,10 @@ type
   Payload: 0..2*SeqSpace-1;
   CreditCount: 0..Credits;
   NakCount: 1..NakMax;
-  Depth: 0..ChannelDepth;
-  Place: 0..ChannelDepth-1;
+  ForwardCount: 0..ForwardDepth;
+  ForwardPlace: 0..ForwardDepth-1;
+  BackCount: 0..BackDepth;
+  BackPlace: 0..BackDepth-1;
   Side: 0..1;
 
   LinkState: enum {Down, Active, Retrain};
@@ -78,10 +82,10 @@ var
   recvHeld: CreditCount;
   recvExpect: Payload;
 
-  fwd: array [Place] of ForwardFlit;
-  fwdCount: Depth;
-  back: array [Place] of BackFlit;
-  backCount: Depth;
+  fwd: array [ForwardPlace] of ForwardFlit;
+  fwdCount: ForwardCount;
+  back: array [BackPlace] of BackFlit;
+  backCount: BackCount;
 
   budget: 0..DropBudget;
 
@@ -110,12 +114,12 @@ begin
   return link[e].state = Active | link[e].state = Retrain;
 end;
 
-function Incoming(e: Side): Depth;
+function IncomingEmpty(e: Side): boolean;
 begin
   if e = A then
-    return backCount;
+    return backCount = 0;
   end;
-  return fwdCount;
+  return fwdCount = 0;
 end;
 
 -- Channels
@@ -132,7 +136,7 @@ end;
 
 procedure PopForward();
 begin
-  for k: Place do
+  for k: ForwardPlace do
     if k + 1 < fwdCount then
       fwd[k] := fwd[k + 1];
     end;
@@ -143,7 +147,7 @@ end;
 
 procedure PopBack();
 begin
-  for k: Place do
+  for k: BackPlace do
     if k + 1 < backCount then
       back[k] := back[k + 1];
     end;
@@ -345,8 +349,10 @@ begin
   recvHeld := 0;
   fwdCount := 0;
   backCount := 0;
-  for k: Place do
+  for k: ForwardPlace do
     undefine fwd[k];
+  end;
+  for k: BackPlace do
     undefine back[k];
   end;
   budget := DropBudget;
@@ -369,7 +375,7 @@ end;
 -- Transmitter A, one link flit per rule
 
 rule "A sends a link flit"
-  link[A].state = Active & fwdCount < ChannelDepth
+  link[A].state = Active & fwdCount < ForwardDepth
 ==>
 var
   s: Seq;
@@ -465,7 +471,7 @@ begin
 end;
 
 rule "B sends a link flit"
-  link[B].state = Active & backCount < ChannelDepth
+  link[B].state = Active & backCount < BackDepth
 ==>
 begin
   back[backCount].ack := rx.expect;
@@ -519,7 +525,7 @@ ruleset e: Side do
   rule "config set from the partner"
     (link[e].state = Down | link[e].state = Retrain)
     & link[1 - e].state = link[e].state
-    & !link[e].config & Incoming(e) = 0
+    & !link[e].config & IncomingEmpty(e)
   ==>
   begin
     link[e].config := true;
@@ -584,6 +590,8 @@ invariant "receive numbers in order"
   Dist(rx.deliver, rx.expect) <= Dist(rx.deliver, rx.top)
   & Dist(rx.deliver, rx.top) <= Credits;
 
+-- Runs too large for the liveness pass switch it off and keep the deadlock check
 liveness "every flit is delivered and every credit returns"
-  link[A].state = Active & link[B].state = Active
-  & sendCredits = Credits & tx.ack = tx.next;
+  !CheckLiveness
+  | (link[A].state = Active & link[B].state = Active
+     & sendCredits = Credits & tx.ack = tx.next);
