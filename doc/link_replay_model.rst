@@ -205,9 +205,12 @@ catches it.
        the flag and waits for its training timeout.
      - Active only after ``FLAG_COUNT`` own flagged sets.
 
-We also ran the replay model with three credits in a sequence space of four.
-It overwrites an unacknowledged slot within a few steps, which shows that the
-window bound is checked.
+We also ran two variants by hand to show that the replay model catches known
+faults. With three credits in a sequence space of four, A overwrites an
+unacknowledged slot within a few steps. With the numbers kept across a drop
+and only the buffers emptied (the fault that made every link-up restart them
+at zero), B's first ack after the new rise names a flit that A no longer has,
+and the model stops on an ack outside ``[tx_ack, tx_next]``.
 
 Results
 -------
@@ -251,7 +254,7 @@ Results
 ``make model-link`` took 7 min 21 s, of which generating and compiling the
 verifiers took about 20 s. The w3 run has taken between 162 s and 207 s on
 this machine, so it is the first to cut down if the machine gets busier.
-With ``FlagCount`` at twice the set latency the two ends enter Active within
-one cycle of each other, and with a larger ``FlagCount`` within the set
-latency plus one cycle per lost set, as the skew limits above show. Each limit
+With ``FlagCount`` at twice the set latency the two ends enter Active one or
+two cycles apart, and with a larger ``FlagCount`` at most the set latency
+plus one cycle per lost set apart, as the skew limits above show. Each limit
 is the smallest that passes.
