@@ -136,6 +136,7 @@ module kz_ll_tx
   payload_t       ram_rdata;
   payload_t       pick_payload;
   logic           ack_accepted;
+  logic           ack_beyond;
   logic           progress;
   logic           resume_in_range;
   logic           resume;
@@ -183,15 +184,19 @@ module kz_ll_tx
   assign advance = (load_pick && !pick_q.replay) || bypass;
   assign pick_payload = pick_q.forward ? hold_q : ram_rdata;
 
-  // Acknowledgment and resume
-  assign ack_accepted = peer_i.valid && seq_distance(tx_ack_q, peer_i.ack) <= sent_count;
+  // Acknowledgment and resume. After a retrain the partner can acknowledge
+  // flits that it held before and that we have not sent again yet. Such an ack
+  // frees them and moves tx_send past them, because their credits come back in
+  // the same flit and the router may fill their slots at once.
+  assign ack_accepted = peer_i.valid && seq_distance(tx_ack_q, peer_i.ack) <= stored_count;
+  assign ack_beyond = ack_accepted && seq_distance(tx_ack_q, peer_i.ack) > sent_count;
   assign progress = ack_accepted && peer_i.ack != tx_ack_q;
   assign resume_in_range = seq_distance(tx_ack_q, resume_seq_i) <= stored_count;
   assign resume = resume_i && resume_in_range;
 
   always_comb begin
     tx_next_d = tx_next_q + seq_t'(router_write);
-    tx_send_d = tx_send_q + seq_t'(advance);
+    tx_send_d = ack_beyond ? peer_i.ack : tx_send_q + seq_t'(advance);
     tx_ack_d  = ack_accepted ? peer_i.ack : tx_ack_q;
     if (resume) begin
       tx_ack_d  = resume_seq_i;
@@ -483,6 +488,10 @@ module kz_ll_tx
   a_replay_in_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     load_replay |-> seq_distance(tx_ack_q, pick_q.seq) < sent_count);
+  // Acks come in order over the link, and a resume takes the partner's own number
+  a_ack_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    peer_i.valid && !link_reset_i |-> seq_distance(tx_ack_q, peer_i.ack) <= stored_count);
   a_take_while_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flit_take_i |-> active_i);
   a_no_flit_when_full :
