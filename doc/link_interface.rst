@@ -732,8 +732,12 @@ Acknowledgment and NAK
 Each good link flit from the partner, data or idle, duplicates included, is
 used in this order.
 
-1. Its ack *a*: when *a* lies in [tx_ack, tx_send], every flit below *a* is
-   freed and ``tx_ack`` = *a*. Otherwise the ack is ignored.
+1. Its ack *a*: when *a* lies in [tx_ack, tx_next], every flit below *a* is
+   freed and ``tx_ack`` = *a*. When *a* is beyond ``tx_send``, which happens
+   after a retrain when the partner held flits that have not been sent again
+   yet, ``tx_send`` moves up to *a* as well. An ack outside [tx_ack, tx_next]
+   cannot occur within one link-up; it is ignored, and the block asserts that
+   it never comes.
 2. Its NAK (first *f*, count *c*): every number of [*f*, *f* + *c*) that still
    lies in [tx_ack, tx_send) after step 1 is marked for replay.
 
@@ -1205,8 +1209,10 @@ Coinciding events
      - the bit stays set
    * - ``CTRL.ENABLE`` cleared in Down
      - the down sets finish, then Disabled
-   * - An ack outside [tx_ack, tx_send]
-     - ignored, the rest of the flit is used
+   * - An ack beyond ``tx_send`` after a retrain
+     - the flits below it are freed and ``tx_send`` moves up to it
+   * - An ack outside [tx_ack, tx_next]
+     - cannot occur; ignored, the rest of the flit is used
 
 Targets
 -------
