@@ -25,6 +25,7 @@ class kz_link_tb_env;
   bit          enabled   [2];
   phy_mask_t   lane_mask [2];
   int unsigned test_time [2];
+  int unsigned flag_count [2];
 
   // Checks of every cycle
   bit          skew_check = 1;
@@ -33,6 +34,7 @@ class kz_link_tb_env;
   bit          drops_allowed = 0;
   bit          ready_low_q [2];
   int unsigned ready_low_run [2];
+  int unsigned entries_checked [2];
 
   // Model counts at the last clear of the link counters
   int unsigned taken_base     [2];
@@ -53,6 +55,8 @@ class kz_link_tb_env;
       enabled[side] = 0;
       lane_mask[side] = '1;
       test_time[side] = KzLlDefaultCfg.TestTime;
+      flag_count[side] = KzLlDefaultCfg.FlagCount;
+      entries_checked[side] = 0;
       taken_base[side] = 0;
       delivered_base[side] = 0;
       ready_low_q[side] = 0;
@@ -94,6 +98,17 @@ class kz_link_tb_env;
         tb_error($sformatf("link_up high while the router at %s has not been ready for %0d cycles",
                            end_name(side), ready_low_run[side]));
     end
+
+    // Own flag sent FLAG_COUNT times in a row before Active, then once more in its first cycle
+    for (int side = 0; side < 2; side++)
+      if (phy[side].active_entries != entries_checked[side]) begin
+        entries_checked[side] = phy[side].active_entries;
+        $display("cycle %0d: %s sends link flits after %0d flagged config sets", phy[side].entry_cycle,
+                 end_name(side), phy[side].entry_flag_run);
+        if (phy[side].entry_flag_run < flag_count[side] + 1)
+          tb_error($sformatf("%s sent link flits from cycle %0d after only %0d flagged config sets in a row, FLAG_COUNT is %0d",
+                             end_name(side), phy[side].entry_cycle, phy[side].entry_flag_run, flag_count[side]));
+      end
 
     // Credits: at the sender, in flight, used and owed at the receiver never pass the depth
     for (int from = 0; from < 2; from++) begin

@@ -20,6 +20,11 @@ module kz_link_tb_phy
   assign rx_o = line[tap];
   assign lane_ok_o = ok_line[tap];
 
+  // Sender's next in-order number, as its idle and in-order data flits show it
+  seq_t next_seq = '0;
+  logic seq_known = 1'b0;
+  logic flagged_q = 1'b0;
+
   initial
     for (int i = 0; i < MaxLatency; i++) begin
       line[i] = '0;
@@ -44,6 +49,9 @@ module kz_link_tb_phy
     logic                   set_seen;
     logic                   hit;
     logic                   touched;
+    logic                   training;
+    logic                   flagged;
+    logic                   any_valid;
     int                     lane;
 
     word = tx_i;
@@ -80,6 +88,38 @@ module kz_link_tb_phy
         default: ;
       endcase
       if (set.kind != SetSpare) ctl.last_set_cycle = cycle_i;
+    end
+
+    // Flagged config sets in a row, up to the first cycle of link flits
+    training = set_seen && set.kind != SetSpare;
+    flagged = set_seen && set.kind == SetConfig && set.flag;
+    any_valid = 1'b0;
+    for (int i = 0; i < NumPhyLanes; i++) any_valid |= tx_i[i].valid === 1'b1;
+    if (flagged) begin
+      ctl.flag_run++;
+    end else begin
+      if (flagged_q && !training && any_valid) begin
+        ctl.active_entries++;
+        ctl.entry_flag_run = ctl.flag_run;
+        ctl.entry_cycle = cycle_i;
+      end
+      ctl.flag_run = 0;
+    end
+    flagged_q = flagged;
+
+    // Replays: a data flit whose number is not the next in order
+    if (training) seq_known = 1'b0;
+    if (good_flit && flit.kind == FlitIdle) begin
+      next_seq = flit.seq;
+      seq_known = 1'b1;
+    end else if (good_flit && flit.kind == FlitData) begin
+      if (seq_known && flit.seq != next_seq) begin
+        ctl.replayed_flits++;
+        ctl.last_replay_cycle = cycle_i;
+      end else begin
+        next_seq = flit.seq + 1'b1;
+        seq_known = 1'b1;
+      end
     end
 
     // Targeted corruption of one link flit or one flagged set

@@ -30,6 +30,16 @@ interface kz_link_tb_phy_if
   int unsigned last_set_cycle = 0;
   int unsigned first_down_cycle = 0;
 
+  // Replays of data flits, found at x4 from the numbers of in-order flits and idle flits
+  int unsigned replayed_flits = 0;
+  int unsigned last_replay_cycle = 0;
+
+  // Flagged config sets that went out in a row before the first link flit of each Active period
+  int unsigned flag_run = 0;
+  int unsigned active_entries = 0;
+  int unsigned entry_flag_run = 0;
+  int unsigned entry_cycle = 0;
+
   initial
     for (int lane = 0; lane < NumPhyLanes; lane++) lane_mode[lane] = LaneAlive;
 endinterface
