@@ -234,6 +234,11 @@ class kz_link_tb_env;
   task read_status(int side, output status_t status);
     bit [31:0] data;
     apb[side].read(LlRegStatus, data);
+    status = decode_status(data);
+  endtask
+
+  function status_t decode_status(bit [31:0] data);
+    status_t status;
     status.state = link_state_e'(data[2:0]);
     status.link_up = data[3];
     status.tx_width = width_e'(data[5:4]);
@@ -243,6 +248,27 @@ class kz_link_tb_env;
     status.partner_ready = data[16];
     status.router_ready = data[17];
     status.lane_ok = data[23:20];
+    return status;
+  endfunction
+
+  // STATUS of an end that has not trained since its reset or its last Down
+  function bit [31:0] untrained_status(link_state_e state, bit router_ready, phy_mask_t lane_ok);
+    return {8'h0, lane_ok, 2'b00, router_ready, 1'b0, 13'h0, state};
+  endfunction
+
+  // Lanes whose PHY shows signal and lock at this end
+  function phy_mask_t lane_ok_at(int side);
+    phy_mask_t mask = '0;
+    for (int lane = 0; lane < NumPhyLanes; lane++) mask[lane] = phy[1 - side].lane_mode[lane] != LaneLoud;
+    return mask;
+  endfunction
+
+  task expect_partner_ready(int side, bit expected, string what);
+    status_t status;
+    read_status(side, status);
+    if (status.partner_ready != expected)
+      tb_error($sformatf("%s STATUS.PARTNER_READY is %0d %s, expected %0d", end_name(side), status.partner_ready,
+                         what, expected));
   endtask
 
   task read_cause(int side, output down_cause_e down, output retrain_cause_e retrain);

@@ -828,6 +828,15 @@ class kz_link_tb_tests;
     env.apb[side].transfer_at_release(1'b0, LlRegId, '0, data, slverr);
     if (slverr || data != LinkId)
       tb_error($sformatf("%s first read after reset: ID %08h PSLVERR %0d", end_name(side), data, slverr));
+
+    // A second reset, with STATUS read in the first cycle after it
+    env.pins[side].rst_n <= 1'b0;
+    env.wait_cycles(4);
+    env.apb[side].transfer_at_release(1'b0, LlRegStatus, '0, data, slverr);
+    if (slverr || data != env.untrained_status(StateDisabled, env.router[side].ready, env.lane_ok_at(side)))
+      tb_error($sformatf("%s first read after reset: STATUS %08h PSLVERR %0d, expected %08h", end_name(side), data,
+                         slverr, env.untrained_status(StateDisabled, env.router[side].ready, env.lane_ok_at(side))));
+
     env.taken_base[side] = env.router[side].taken;
     env.delivered_base[side] = env.router[side].delivered;
     env.apb[side].read(LlRegCtrl, data);
@@ -851,7 +860,11 @@ class kz_link_tb_tests;
     env.drops_allowed = 1;
     env.router[EndA].ready = 0;
     env.wait_both_down(200, "router not ready");
-    env.wait_cycles(1500);
+    for (int i = 0; i < 15; i++) begin
+      env.wait_cycles(100);
+      env.expect_partner_ready(EndA, 0, "after its Down");
+      env.expect_partner_ready(EndB, 0, "while A's router is not ready");
+    end
     env.read_status(EndA, status);
     if (status.router_ready) tb_error("A STATUS.ROUTER_READY high while the router is not ready");
     env.router[EndA].ready = 1;
@@ -874,6 +887,8 @@ class kz_link_tb_tests;
     env.wait_cycles(100);
     env.read_status(EndA, status);
     if (status.state != StateDisabled) tb_error($sformatf("A in %s after disable", status.state.name()));
+    check_read(EndA, LlRegStatus, env.untrained_status(StateDisabled, 1, env.lane_ok_at(EndA)), "STATUS after disable");
+    env.expect_partner_ready(EndB, 0, "while A is disabled");
     env.wait_cycles(1000);
     if (env.router[EndA].up_q || env.router[EndB].up_q) tb_error("link_up high with A disabled");
     env.expect_counter(EndA, CntDownFirmware, 1);
@@ -939,7 +954,11 @@ class kz_link_tb_tests;
     enabled_cycle = env.apb[EndA].last_access;
     env.wait_cycles(20);
     env.router[EndB].ready = 0;
-    while (env.phy[EndA].first_down_cycle == 0 && now() - enabled_cycle < 4000) env.wait_cycles(1);
+    env.wait_cycles(20);
+    while (env.phy[EndA].first_down_cycle == 0 && now() - enabled_cycle < 4000) begin
+      env.expect_partner_ready(EndA, 0, "while B's router is not ready");
+      env.wait_cycles(8);
+    end
     gap = env.phy[EndA].first_down_cycle - enabled_cycle;
     $display("both enabled, B not ready: down sets from A %0d cycles after enable", gap);
     if (env.phy[EndA].first_down_cycle == 0) tb_error("A never went down with B not ready");
@@ -1008,6 +1027,7 @@ class kz_link_tb_tests;
         tb_error($sformatf("%s STATUS at reset: state %s link_up %0d widths %s %s router ready %0d lane_ok %b",
                            end_name(side), status.state.name(), status.link_up, status.tx_width.name(),
                            status.rx_width.name(), status.router_ready, status.lane_ok));
+      check_read(side, LlRegStatus, env.untrained_status(StateDisabled, 1, 4'hF), "STATUS at reset");
       for (int index = 0; index < NumCounters; index++) env.expect_counter(side, index, 0);
 
       // Settings: reset value, field width, minimum
