@@ -25,7 +25,8 @@ class kz_link_tb_tests;
       "link_direction_death_ab", "link_direction_death_ba", "link_drop_unacked", "link_reset_a",
       "link_reset_b", "link_not_ready", "link_disable", "link_retrain_limit",
       "link_train_timeout", "link_enable_skew", "link_regs", "link_irq", "link_random_1",
-      "link_random_2", "link_random_3":
+      "link_random_2", "link_random_3", "link_replay_count_timer", "link_replay_count_nak",
+      "link_replay_count_mixed":
         return 1;
       default: return 0;
     endcase
@@ -57,6 +58,9 @@ class kz_link_tb_tests;
       "link_nak_lost": nak_lost();
       "link_replay_timer": replay_timer();
       "link_seq_wrap": seq_wrap();
+      "link_replay_count_timer": replay_count_timer();
+      "link_replay_count_nak": replay_count_nak();
+      "link_replay_count_mixed": replay_count_mixed();
       "link_lane_loud_a": lane_death(EndA, LaneLoud);
       "link_lane_loud_b": lane_death(EndB, LaneLoud);
       "link_lane_silent_a": lane_death(EndA, LaneSilent);
@@ -421,9 +425,11 @@ class kz_link_tb_tests;
   // With the NAK lost and no repeat before it, the replay timer recovers the flit
   task replay_timer();
     int unsigned tag;
+    int unsigned replays_base;
     env.min_flits = 500;
     bring_up();
     env.apb[EndB].write(LlRegNakRepeat, 4095);
+    replays_base = env.phy[EndA].replayed_flits;
     env.scoreboard.log_tags = 1;
     tag = env.router[EndA].next_tag();
     env.phy[EndA].corrupt_match = MatchTag;
@@ -446,10 +452,199 @@ class kz_link_tb_tests;
     env.expect_counter(EndA, CntReplayNak, 0);
     env.expect_counter(EndA, CntNakReceived, 0);
     env.expect_counter(EndB, CntNakSent, 1);
+    expect_replays(EndA, replays_base, 1);
     env.traffic(50);
     env.wait_cycles(1500);
     env.quiesce();
     for (int side = 0; side < 2; side++) expect_retrains(side, 0, 0, 0, 0, 0);
+  endtask
+
+  // Replay counters against the replays that one end's lanes show since a base count
+  task expect_replays(int side, int unsigned replays_base, int unsigned expected);
+    int unsigned seen = env.phy[side].replayed_flits - replays_base;
+    if (seen != expected)
+      tb_error($sformatf("%s replayed %0d flits on its lanes, expected %0d", end_name(side), seen, expected));
+  endtask
+
+  // Every link flit from B is lost for a while, so that no ack or NAK reaches A and A replays on
+  // its timer alone. B sends no data, so its own counts stay at zero.
+  task replay_count_timer();
+    localparam int unsigned Timeout = 40;
+    localparam int unsigned Expiries = 3;
+    int unsigned replays_base;
+    int unsigned start;
+    env.min_flits = 500;
+    bring_up();
+    env.apb[EndA].write(LlRegReplayTimeout, Timeout);
+    env.apb[EndA].write(LlRegReplayLimit, 15);
+    env.apb[EndA].write(LlRegErrorWindow, 65535);
+    env.apb[EndA].write(LlRegErrorLimit, 255);
+    env.router[EndA].load = 60;
+    env.router[EndA].traffic = 1;
+    env.wait_cycles(300);
+
+    replays_base = env.phy[EndA].replayed_flits;
+    env.phy[EndB].burst_lanes = '1;
+    env.phy[EndB].burst_left = 1000;
+    start = now();
+    while (env.phy[EndA].replayed_flits - replays_base < Expiries && now() - start < 1000) env.wait_cycles(1);
+
+    // The loss ends half a timeout after the last replay, well clear of the next expiry
+    env.wait_cycles(Timeout / 2);
+    env.phy[EndB].burst_left = 0;
+    env.wait_cycles(200);
+    env.stop_traffic();
+    env.quiesce();
+    $display("timer replays from A: %0d, %0d link flits from B lost", env.phy[EndA].replayed_flits - replays_base,
+             env.phy[EndB].corrupted_flits);
+    expect_replays(EndA, replays_base, Expiries);
+    env.expect_counter(EndA, CntReplayTimer, Expiries);
+    env.expect_counter(EndA, CntReplayNak, 0);
+    env.expect_counter(EndA, CntNakReceived, 0);
+    env.expect_counter(EndA, CntCrcErrors, env.phy[EndB].corrupted_flits);
+    env.expect_counter(EndB, CntCrcErrors, 0);
+    env.expect_counter(EndB, CntNakSent, 0);
+    env.expect_counter(EndB, CntReplayTimer, 0);
+    env.expect_counter(EndB, CntReplayNak, 0);
+    for (int side = 0; side < 2; side++) begin
+      expect_retrains(side, 0, 0, 0, 0, 0);
+      expect_no_downs(side);
+    end
+    env.traffic(50);
+    env.wait_cycles(1500);
+  endtask
+
+  // Single data flits lost in turn from each end, each repaired by one NAK and one replay
+  task replay_count_nak();
+    localparam int unsigned Losses = 8;
+    int unsigned replays_base [2];
+    env.min_flits = 800;
+    bring_up();
+    env.traffic(50);
+    env.wait_cycles(300);
+    for (int side = 0; side < 2; side++) replays_base[side] = env.phy[side].replayed_flits;
+    for (int i = 0; i < 2 * Losses; i++) begin
+      int from = i % 2;
+      env.phy[from].corrupt_match = MatchData;
+      env.phy[from].corrupt_left = 1;
+      wait_until_corrupted(from, 500, "data flit");
+      env.wait_cycles(150);
+    end
+    env.quiesce();
+    for (int side = 0; side < 2; side++) begin
+      expect_replays(side, replays_base[side], Losses);
+      env.expect_counter(side, CntCrcErrors, Losses);
+      env.expect_counter(side, CntNakSent, Losses);
+      env.expect_counter(side, CntNakReceived, Losses);
+      env.expect_counter(side, CntReplayNak, Losses);
+      env.expect_counter(side, CntReplayTimer, 0);
+      expect_retrains(side, 0, 0, 0, 0, 0);
+    end
+    env.traffic(50);
+    env.wait_cycles(1000);
+  endtask
+
+  // A's oldest flit is lost together with its NAK, so that only the timer can bring it back
+  task lose_oldest_flit();
+    int unsigned tag = env.router[EndA].next_tag();
+    env.phy[EndA].corrupt_match = MatchTag;
+    env.phy[EndA].corrupt_value = tag;
+    env.phy[EndA].corrupt_left = 1;
+    env.phy[EndB].corrupt_match = MatchNak;
+    env.phy[EndB].corrupt_left = 1;
+    env.router[EndA].singles++;
+    wait_until_corrupted(EndA, 200, "oldest flit");
+    wait_until_corrupted(EndB, 200, "NAK of the oldest flit");
+  endtask
+
+  // Timer and NAK replays together. The replay timer is stopped with the largest REPLAY_TIMEOUT
+  // and made to expire at a chosen cycle by writing the smallest, because a write takes effect on
+  // a running timer.
+  task replay_count_mixed();
+    localparam int unsigned RunLength = 12;
+    int unsigned replays_base;
+    int unsigned naks_base;
+    int unsigned replays;
+    int unsigned replays_at_expiry;
+    int unsigned start;
+    env.min_flits = 500;
+    bring_up();
+    env.apb[EndA].write(LlRegReplayTimeout, 4095);
+    env.apb[EndB].write(LlRegNakRepeat, 4095);
+    env.apb[EndB].write(LlRegErrorLimit, 255);
+    replays_base = env.phy[EndA].replayed_flits;
+    naks_base = env.phy[EndB].nak_flits;
+
+    // Oldest flit lost, then a run of later flits lost and NAKed together
+    lose_oldest_flit();
+    env.wait_cycles(100);
+    env.phy[EndA].corrupt_match = MatchData;
+    env.phy[EndA].corrupt_left = RunLength;
+    env.router[EndA].lanes = 3'b011;
+    env.router[EndA].saturate = 1;
+    env.router[EndA].traffic = 1;
+    wait_until_corrupted(EndA, 500, "run of data flits");
+    start = now();
+    while (env.phy[EndA].replayed_flits == replays_base && now() - start < 500) env.wait_cycles(1);
+
+    // Timer expiry while the NAK replays go out
+    env.apb[EndA].write(LlRegReplayTimeout, 32);
+    replays_at_expiry = env.phy[EndA].replayed_flits - replays_base;
+    env.apb[EndA].write(LlRegReplayTimeout, 4095);
+    env.router[EndA].saturate = 0;
+    env.router[EndA].traffic = 0;
+    if (replays_at_expiry == 0 || replays_at_expiry >= RunLength)
+      tb_error($sformatf("timer expiry not amid the NAK replays: %0d flits replayed when it was forced",
+                         replays_at_expiry));
+    env.wait_cycles(300);
+    env.quiesce();
+    replays = env.phy[EndA].replayed_flits - replays_base;
+    $display("timer forced after %0d of %0d replays", replays_at_expiry, replays);
+    expect_replays(EndA, replays_base, RunLength + 1);
+    env.expect_counter(EndA, CntReplayTimer, 1);
+    env.expect_counter(EndA, CntReplayNak, RunLength);
+    env.expect_counter(EndA, CntReplayNak, replays - 1);
+    env.expect_counter(EndA, CntNakReceived, 1);
+    env.expect_counter(EndA, CntCrcErrors, 1);
+    env.expect_counter(EndB, CntNakSent, env.phy[EndB].nak_flits - naks_base);
+    env.expect_counter(EndB, CntNakSent, 2);
+    env.expect_counter(EndB, CntCrcErrors, RunLength + 1);
+
+    // The same flit marked by the timer and by a repeated NAK, at several offsets between the two.
+    // Which mark comes first is a race, so the replays on the lanes may be one or two. The counts
+    // are fixed either way.
+    for (int offset = 0; offset <= 8; offset += 2) begin
+      env.clear_all_counters();
+      replays_base = env.phy[EndA].replayed_flits;
+      lose_oldest_flit();
+      env.wait_cycles(100);
+      fork
+        begin
+          env.apb[EndB].write(LlRegNakRepeat, 16);
+          env.apb[EndB].write(LlRegNakRepeat, 4095);
+        end
+        begin
+          env.wait_cycles(offset);
+          env.apb[EndA].write(LlRegReplayTimeout, 32);
+          env.apb[EndA].write(LlRegReplayTimeout, 4095);
+        end
+      join
+      env.wait_cycles(200);
+      replays = env.phy[EndA].replayed_flits - replays_base;
+      $display("timer %0d cycles after the repeated NAK: %0d replays", offset, replays);
+      if (replays < 1 || replays > 2)
+        tb_error($sformatf("%0d replays of a flit marked by the timer and a NAK, expected one or two", replays));
+      env.expect_counter(EndA, CntReplayTimer, 1);
+      env.expect_counter(EndA, CntReplayNak, 1);
+      env.expect_counter(EndA, CntNakReceived, 1);
+      env.expect_counter(EndB, CntNakSent, 2);
+    end
+    for (int side = 0; side < 2; side++) begin
+      expect_retrains(side, 0, 0, 0, 0, 0);
+      expect_no_downs(side);
+    end
+    env.traffic(50);
+    env.wait_cycles(1500);
   endtask
 
   // Many trips round the sequence space, with losses and a retrain next to the wrap

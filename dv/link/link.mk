@@ -24,6 +24,9 @@ $(eval $(call link_test,error_burst,9,))
 $(eval $(call link_test,nak_lost,10,))
 $(eval $(call link_test,replay_timer,11,))
 $(eval $(call link_test,seq_wrap,12,))
+$(eval $(call link_test,replay_count_timer,41,))
+$(eval $(call link_test,replay_count_nak,42,))
+$(eval $(call link_test,replay_count_mixed,43,))
 
 # Lanes
 $(eval $(call link_test,lane_loud_a,13,))
@@ -65,7 +68,7 @@ $(eval $(call link_test,random_2,102,))
 $(eval $(call link_test,random_3,103,))
 
 LINK_TESTS := smoke rate_x4 rate_x2 rate_x1 latency_p1 latency_p3 crc_one error_rate error_burst \
-  nak_lost replay_timer seq_wrap lane_loud_a lane_loud_b lane_silent_a lane_silent_b lane_second \
+  nak_lost replay_timer seq_wrap replay_count_timer replay_count_nak replay_count_mixed lane_loud_a lane_loud_b lane_silent_a lane_silent_b lane_second \
   lane_l4 lane_back retrain_error_a retrain_error_b retrain_replay_a retrain_replay_b \
   retrain_firmware_a retrain_firmware_b retrain_both retrain_during_replay cable_death \
   direction_death_ab direction_death_ba drop_unacked reset_a reset_b not_ready disable \
