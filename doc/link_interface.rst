@@ -923,7 +923,8 @@ Control and status
    * - 0x008
      - ``STATUS``
      - RO
-     - 0
+     - 0, except ``ROUTER_READY`` and ``LANE_OK``, which follow
+       ``router_ready_i`` and ``phy_lane_ok_i``
      - [2:0] ``STATE``, [3] ``LINK_UP``, [5:4] ``TX_WIDTH``, [7:6]
        ``RX_WIDTH``, [11:8] ``TX_LANES``, [15:12] ``RX_LANES``, [16]
        ``PARTNER_READY``, [17] ``ROUTER_READY``, [23:20] ``LANE_OK``
@@ -1175,8 +1176,12 @@ Coinciding events
      - the ack is applied first, nothing below it is replayed, the NAK still
        counts in ``NAK_RECEIVED``
    * - A timer replay and a NAK mark the same flit
-     - one replay, counted in ``REPLAY_TIMER`` at the expiry and in
-       ``REPLAY_NAK`` when sent
+     - one replay when the NAK arrives before the timer's replay is sent,
+       counted in ``REPLAY_TIMER`` at the expiry and in ``REPLAY_NAK`` when
+       sent. A NAK that arrives after the timer's replay has gone out marks the
+       flit again, and it is sent a second time, counted in ``REPLAY_NAK``.
+       ``REPLAY_TIMER`` counts expiries, so an expiry whose flit is freed
+       before it is sent counts without a replay
    * - A retrain during a replay
      - replays stop with the link flits. On entry to Active the marks are
        cleared and the transmitter resends in order from the partner's
