@@ -353,3 +353,31 @@ in the team simulator, and from synthesis at the ASAP7 slow corner.
 | Cable death | `link_up` low at both ends within 64 cycles, skew at most 8 | 4 cycles at each end, skew 0 | `make perf-link` (`cable_death`) |
 | Both ends enabled to `link_up` | within TestTime + 128 = 192 cycles, skew at most 8 | 91 to 95 cycles, skew 0 | `make perf-link` (`enable`) |
 | Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack | +27.9 ps (receiver, rx_expect into the registered first-present search); 14,362 cells, 2,416 registers, 6 register-file macros, 2,641 um2 | `make synth-link` |
+
+### Known issues of the link layer
+
+Every feature of the link layer's specification is built and passes its own
+testbench. The items below are checks not yet run, limits and weaknesses.
+
+- Coverage, formal proofs and layout of the link layer have not been run. Its
+  timing rests on synthesis with ideal clocks: +27.9 ps at the slow corner, and
+  +4 ps in the layout estimate of the same report (`make synth-link`).
+- Two link mutants are waived with a written reason each
+  (`dv/mutants/waived.tsv`): M53 in the receiver and M56 in the transmit lanes
+  change logic whose effect no input sequence of the link layer can show. Both
+  reasons are argued, not proved.
+- The replay model checks drops and resets of one end only at the smaller size
+  (two credits). At three credits with a drop, and with two flits in flight in
+  both directions, the runs did not finish within their time and were stopped.
+  The configuration model leaves out the test-phase rules, the retrain bit,
+  router ready and the training timer (`doc/link_replay_model.rst`).
+- The link testbench gives every lane of one direction the same PHY latency,
+  because deskew is the PHY's job, and decodes flits for its targeted
+  corruption and replay counts at x4 only.
+- The unit testbench of the receiver (`unit_ll_rx`) runs in the simulator only.
+  Its Verilator build did not finish within nine minutes.
+- A timer replay and a NAK that name the same flit can send it twice, when the
+  NAK arrives after the timer's replay left. The receiver drops the second copy.
+- The NAK repeat takes its range from a search one cycle old, so it can name a
+  flit that arrived in the cycle before, which is then sent again and dropped as
+  a duplicate.
