@@ -118,11 +118,13 @@ package kz_link_tb_pkg;
   endfunction
 
   typedef class kz_link_tb_scoreboard;
+  typedef class kz_link_tb_cases;
 
   `include "kz_link_tb_scoreboard.svh"
   `include "kz_link_tb_router.svh"
   `include "kz_link_tb_apb.svh"
   `include "kz_link_tb_env.svh"
   `include "kz_link_tb_tests.svh"
+  `include "kz_link_tb_tests_cases.svh"
 
 endpackage

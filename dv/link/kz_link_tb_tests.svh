@@ -2,6 +2,7 @@
 
 class kz_link_tb_tests;
   kz_link_tb_env env;
+  kz_link_tb_cases cases;
   int unsigned phy_latency;
 
   // Bounds of the testbench for waits that the specification does not time
@@ -11,6 +12,7 @@ class kz_link_tb_tests;
 
   function new(kz_link_tb_env env);
     this.env = env;
+    cases = new(this, env);
   endfunction
 
   static function bit known(string name);
@@ -25,7 +27,7 @@ class kz_link_tb_tests;
       "link_direction_death_ab", "link_direction_death_ba", "link_drop_unacked", "link_reset_a",
       "link_reset_b", "link_not_ready", "link_disable", "link_retrain_limit",
       "link_train_timeout", "link_enable_skew", "link_regs", "link_irq", "link_random_1",
-      "link_random_2", "link_random_3":
+      "link_random_2", "link_random_3", "link_ack_beyond_send", "link_flag_lost":
         return 1;
       default: return 0;
     endcase
@@ -38,6 +40,8 @@ class kz_link_tb_tests;
         if (!$value$plusargs("phy_latency=%d", phy_latency)) phy_latency = 1;
       "link_latency_p1": phy_latency = 1;
       "link_latency_p3": phy_latency = 3;
+      "link_ack_beyond_send": phy_latency = 1;
+      "link_flag_lost": phy_latency = 3;
       default: ;
     endcase
     env.phy[EndA].latency = phy_latency;
@@ -88,6 +92,8 @@ class kz_link_tb_tests;
       "link_random_1": random_mix(12);
       "link_random_2": random_mix(16);
       "link_random_3": random_mix(20);
+      "link_ack_beyond_send": cases.ack_beyond_send();
+      "link_flag_lost": cases.flag_lost();
       default: begin
         tb_error($sformatf("unknown test %s", name));
         return;

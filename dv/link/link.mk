@@ -59,6 +59,10 @@ $(eval $(call link_test,enable_skew,38,))
 $(eval $(call link_test,regs,39,))
 $(eval $(call link_test,irq,40,))
 
+# Counterexamples of the link models
+$(eval $(call link_test,ack_beyond_send,41,))
+$(eval $(call link_test,flag_lost,42,))
+
 # Random mixes on fixed seeds
 $(eval $(call link_test,random_1,101,))
 $(eval $(call link_test,random_2,102,))
@@ -69,7 +73,7 @@ LINK_TESTS := smoke rate_x4 rate_x2 rate_x1 latency_p1 latency_p3 crc_one error_
   lane_l4 lane_back retrain_error_a retrain_error_b retrain_replay_a retrain_replay_b \
   retrain_firmware_a retrain_firmware_b retrain_both retrain_during_replay cable_death \
   direction_death_ab direction_death_ba drop_unacked reset_a reset_b not_ready disable \
-  retrain_limit train_timeout enable_skew regs irq random_1 random_2 random_3
+  retrain_limit train_timeout enable_skew regs irq random_1 random_2 random_3 ack_beyond_send flag_lost
 
 .PHONY: test-link test-link-verilator perf-link
 
