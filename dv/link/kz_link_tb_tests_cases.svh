@@ -44,12 +44,14 @@ class kz_link_tb_cases;
   task ack_beyond_send();
     localparam int unsigned Positions = 10;
     localparam seq_t FirstLost = 59;
+
+    // One link-flit round trip, twice the latency target of 3 + P
     int unsigned round_trip = 2 * (3 + tests.phy_latency);
 
     env.min_flits = 500;
     tests.bring_up();
 
-    // The 40 lost flits from B would otherwise start an error-rate retrain at A, and 20 retrains
+    // The 40 lost flits from B would otherwise start an error-rate retrain at A, and 40 retrains
     // would pass the retrain limit
     env.apb[EndA].write(LlRegErrorLimit, 255);
     env.write_both(LlRegRetrainLimit, 255);
@@ -61,8 +63,8 @@ class kz_link_tb_cases;
     env.wait_cycles(300);
 
     for (int position = 0; position < Positions; position++)
-      for (int round = 0; round < 2; round++) begin
-        ack_round(seq_t'(FirstLost + position), round == 0 ? EndB : EndA, round_trip);
+      for (int round = 0; round < 4; round++) begin
+        ack_round(seq_t'(FirstLost + position), round[0] ? EndA : EndB, round[1], round_trip);
         env.wait_cycles(300);
       end
 
@@ -71,29 +73,43 @@ class kz_link_tb_cases;
     env.traffic(50);
     env.wait_delivered(500, 5000, "after the rounds");
     env.quiesce();
-    tests.expect_retrains(EndA, 0, 0, 0, Positions, Positions);
-    tests.expect_retrains(EndB, 0, 0, 0, Positions, Positions);
+    tests.expect_retrains(EndA, 0, 0, 0, 2 * Positions, 2 * Positions);
+    tests.expect_retrains(EndB, 0, 0, 0, 2 * Positions, 2 * Positions);
     tests.expect_masks('1, '1);
     for (int side = 0; side < 2; side++) tests.expect_no_downs(side);
   endtask
 
-  task ack_round(seq_t lost, int starter, int unsigned round_trip);
+  // With every flit from B lost, the credits of the flits before s are held back too, and B holds only
+  // what A's router had left. With only the NAKs lost, B holds all that A's 16 credits allow.
+  task ack_round(seq_t lost, int starter, bit nak_only, int unsigned round_trip);
     sequence_t at_a;
     sequence_t at_b;
     sequence_t first_ack;
     int unsigned lost_cycle;
     int unsigned start;
     int unsigned gap;
-    string what = $sformatf("flit %0d lost, retrain at %s", lost, end_name(starter));
+    string what = $sformatf("flit %0d lost, %s from B lost, retrain at %s", lost,
+                            nak_only ? "NAKs" : "every flit", end_name(starter));
 
-    // Flit s from A, then every link flit from B for 40 cycles
+    // Flit s from A, then link flits from B for 40 cycles
     env.phy[EndA].corrupt_match = MatchSeq;
     env.phy[EndA].corrupt_value = lost;
     env.phy[EndA].corrupt_left = 1;
     tests.wait_until_corrupted(EndA, 500, what);
-    env.phy[EndB].burst_lanes = '1;
-    env.phy[EndB].burst_left = 40;
     lost_cycle = env.phy[EndA].last_corrupt_cycle;
+    if (nak_only) begin
+      env.phy[EndB].corrupt_match = MatchNak;
+      env.phy[EndB].corrupt_left = 40;
+      fork
+        begin
+          env.wait_cycles(40);
+          env.phy[EndB].corrupt_left = 0;
+        end
+      join_none
+    end else begin
+      env.phy[EndB].burst_lanes = '1;
+      env.phy[EndB].burst_left = 40;
+    end
 
     // B still waits for s, holding what A sent after it
     while (now() - lost_cycle < 14) env.wait_cycles(1);
@@ -123,8 +139,8 @@ class kz_link_tb_cases;
     gap = at_a.cycle - first_ack.cycle;
     $display("cycle %0d: %s, B RX_EXPECT %0d at cycle %0d, A TX_ACK %0d at cycle %0d", now(), what,
              first_ack.rx_expect, first_ack.cycle, at_a.tx_ack, at_a.cycle);
-    env.result($sformatf("ack_beyond_send_%0d_%s", lost, end_name(starter)), gap, "cycles", round_trip, 1, 1,
-               ReadPeriod);
+    env.result($sformatf("ack_beyond_send_%0d_%s_%s", lost, nak_only ? "nak" : "all", end_name(starter)), gap,
+               "cycles", round_trip, 1, 1, ReadPeriod);
 
     // Router A gets its credits back now, which is when a buffer that kept its old entries overflows
     repeat (20) read_sequence(EndA, at_a);
