@@ -2,6 +2,7 @@
 
 class kz_link_tb_tests;
   kz_link_tb_env env;
+  kz_link_tb_cases cases;
   int unsigned phy_latency;
 
   // Bounds of the testbench for waits that the specification does not time
@@ -11,6 +12,7 @@ class kz_link_tb_tests;
 
   function new(kz_link_tb_env env);
     this.env = env;
+    cases = new(this, env);
   endfunction
 
   static function bit known(string name);
@@ -26,7 +28,7 @@ class kz_link_tb_tests;
       "link_reset_b", "link_not_ready", "link_disable", "link_retrain_limit",
       "link_train_timeout", "link_enable_skew", "link_regs", "link_irq", "link_random_1",
       "link_random_2", "link_random_3", "link_replay_count_timer", "link_replay_count_nak",
-      "link_replay_count_mixed":
+      "link_replay_count_mixed", "link_ack_beyond_send", "link_flag_lost":
         return 1;
       default: return 0;
     endcase
@@ -39,6 +41,8 @@ class kz_link_tb_tests;
         if (!$value$plusargs("phy_latency=%d", phy_latency)) phy_latency = 1;
       "link_latency_p1": phy_latency = 1;
       "link_latency_p3": phy_latency = 3;
+      "link_ack_beyond_send": phy_latency = 1;
+      "link_flag_lost": phy_latency = 3;
       default: ;
     endcase
     env.phy[EndA].latency = phy_latency;
@@ -92,6 +96,8 @@ class kz_link_tb_tests;
       "link_random_1": random_mix(12);
       "link_random_2": random_mix(16);
       "link_random_3": random_mix(20);
+      "link_ack_beyond_send": cases.ack_beyond_send();
+      "link_flag_lost": cases.flag_lost();
       default: begin
         tb_error($sformatf("unknown test %s", name));
         return;
