@@ -181,6 +181,11 @@ class kz_link_tb_env;
       apb[EndA].write(addr, data);
       apb[EndB].write(addr, data);
     join
+    // The flag monitor checks against the programmed count, at least its minimum of 8
+    if (addr == LlRegFlagCount) begin
+      flag_count[EndA] = (data[FlagCountWidth-1:0] < 8) ? 8 : data[FlagCountWidth-1:0];
+      flag_count[EndB] = flag_count[EndA];
+    end
   endtask
 
   task set_test_time(int unsigned cycles);
