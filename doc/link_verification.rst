@@ -97,7 +97,14 @@ Tests by feature
        ``link_latency_p1``, ``link_latency_p3``
    * - CRC errors, NAK and replay
      - ``link_crc_one``, ``link_error_rate``, ``link_error_burst``,
-       ``link_nak_lost``, ``link_replay_timer``, ``link_seq_wrap``
+       ``link_nak_lost``, ``link_replay_timer``, ``link_seq_wrap``,
+       ``link_replay_count_timer``, ``link_replay_count_nak``,
+       ``link_replay_count_mixed`` (replay counters against the replays seen
+       on the lanes)
+   * - Model counterexamples
+     - ``link_ack_beyond_send`` (an ack beyond ``tx_send`` after a retrain),
+       ``link_flag_lost`` (``FLAG_COUNT`` - 1 flagged sets lost in a row), from
+       the cases in ``dv/tests/cases/link_counterexamples.txt``
    * - Lane loss and width
      - ``link_lane_loud_a``, ``link_lane_loud_b``, ``link_lane_silent_a``,
        ``link_lane_silent_b``, ``link_lane_second``, ``link_lane_l4``,
@@ -119,6 +126,11 @@ Tests by feature
        an APB access in the first cycle after reset), ``link_enable_skew``
    * - Registers and interrupt
      - ``link_regs``, ``link_irq``
+
+Every test also checks that each end sent its flag in at least ``FLAG_COUNT``
+consecutive config sets, plus the set of its first Active cycle, before its
+first link flit, and the reset and register tests read every ``STATUS`` field
+in the first cycle after a reset.
 
 ``link_lane_l4`` runs the sequence of review row L4: x1 on lane 0, lane 2
 back and unused, then lane 0 dead loudly. It must end at x1 on lane 2 with
