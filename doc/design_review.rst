@@ -300,8 +300,9 @@ Link layer
 The link layer's plan was reviewed before design work by a reviewer who had
 only the requirements, the plan and the router's rules for its network ports
 and for link faults. Rows L1 to L5 keep the cases found. The tests named in
-them belong to the link testbench (see Kolwezi-RTR link layer verification) and
-have not been run yet.
+them belong to the link testbench (see Kolwezi-RTR link layer verification),
+and every one of them passes in ``make test-link``. The replay model found a
+further fault after the review, listed as L6.
 
 .. list-table::
    :header-rows: 1
@@ -326,7 +327,8 @@ have not been run yet.
        the sequence numbers and credit counts at zero at both ends. A retrain
        keeps them.
      - Link tests ``link_drop_unacked``, ``link_reset_a`` and
-       ``link_reset_b``
+       ``link_reset_b``; the replay model with a drop and a reset of one end
+       (``make model``)
    * - L2
      - High
      - A starts a retrain and B joins about ten cycles later. B's first config
@@ -337,16 +339,22 @@ have not been run yet.
      - An end enters Active only once it has received the partner's flag and
        has sent its own flag in at least ``FLAG_COUNT`` consecutive cycles (16
        by default). The two ends then enter Active within one set latency.
-     - Link test ``link_retrain_both`` (both ends at once, one flagged set
-       corrupted, ``link_up`` skew checked at every rise)
+     - Link tests ``link_retrain_both`` (both ends at once, one flagged set
+       corrupted, ``link_up`` skew checked at every rise) and
+       ``link_flag_lost`` (``FLAG_COUNT`` - 1 flagged sets lost in a row); the
+       configuration model (``make model``); every link test checks the flag
+       count before the first link flit
    * - L3
      - High
      - A's lane 3 drops ``lane_ok`` and A starts a retrain. For about twelve
        cycles A's lanes 0 to 2 still carry B's link flits, which fail the set
        check, so all three are marked bad and the retrain drops the link.
        Every retrain started by one end fails this way.
-     - Each lane's test window opens at its first good set of the phase, and
-       a lane that sees none within ``PHASE_TIMEOUT`` fails.
+     - Each lane's test window opens at its first good set of the phase. A
+       lane whose window is still shut when another lane passes, or whose
+       ``lane_ok`` drops, fails at once, and ``PHASE_TIMEOUT`` ends a phase in
+       which no window opens. In a retrain only sets with the retrain bit
+       open a window.
      - Link tests ``link_retrain_error_a``, ``link_retrain_error_b``,
        ``link_retrain_replay_a``, ``link_retrain_replay_b``,
        ``link_retrain_firmware_a``, ``link_retrain_firmware_b``,
@@ -371,5 +379,19 @@ have not been run yet.
      - The three register stages stay. The CRC has a stage of its own behind
        the flit register, apart from the flit choice and the input budget,
        and the receiver checks the CRC and decides the order in parallel.
-     - ``make synth-link`` at 533 MHz on the slow corner; link tests
-       ``link_latency_p1`` and ``link_latency_p3`` (3 + P at x4)
+     - ``make synth-link`` at 533 MHz on the slow corner (+27.9 ps with ideal
+       clocks, after the oldest-mark search and the error-rate cause were
+       shortened); link tests ``link_latency_p1`` and ``link_latency_p3``
+       (4 and 6 cycles, 3 + P at x4). Layout of the link layer not run yet.
+   * - L6
+     - High
+     - Flit 0 is lost while B holds flit 1, and a retrain resumes A from B's
+       expected number 0. Once the resent flit 0 arrives, B acknowledges 2
+       while A's ``tx_send`` is 1, and the rule that took an ack only within
+       [tx_ack, tx_send] ignored it. The same link flit returns both credits,
+       so A's router could fill slots that still held unacknowledged flits.
+     - An ack within [tx_ack, tx_next] is always taken, and when it is beyond
+       ``tx_send``, ``tx_send`` moves up to it. The transmitter asserts that
+       no ack outside [tx_ack, tx_next] arrives.
+     - Replay model (``make model``, found there); link test
+       ``link_ack_beyond_send``
