@@ -348,9 +348,9 @@ in the team simulator, and from synthesis at the ASAP7 slow corner.
 | Rate at x2 and x1 | one flit per 2 and per 4 cycles | 0.500 and 0.250 flits/cycle | `make perf-link` (`rate_x2`, `rate_x1`) |
 | Latency at x4, router pin to router pin | 3 + P cycles | 4 cycles at P = 1, 6 at P = 3 | `make perf-link` (`latency_p1`, `latency_p3`) |
 | Extra delay of one corrupted data flit | at most 2(3 + P) + 4 | 11 cycles at P = 1 (bound 12), 15 at P = 3 (bound 16) | `make perf-link` (`crc_one_p1`, `crc_one_p3`) |
-| One flit in 1,000 corrupted, saturated adaptive stream | at least 0.95 of the clean rate | 0.991 | `make perf-link` (`error_rate`) |
-| Lane death under traffic | `link_up` high, nothing lost, resume within TestTime + 128 = 192 cycles | nothing lost, `link_up` high, traffic at x2 106 cycles after the death | `make perf-link` (`lane_death`) |
-| Cable death | `link_up` low at both ends within 64 cycles, skew at most 8 | 4 cycles at each end, skew 0 | `make perf-link` (`cable_death`) |
+| One flit in 1,000 corrupted, saturated adaptive stream | at least 0.95 of the clean rate | 0.993 | `make perf-link` (`error_rate`) |
+| Lane death under traffic | `link_up` high, nothing lost, resume within TestTime + 128 = 192 cycles | nothing lost, `link_up` high, traffic at x2 111 cycles after the death | `make perf-link` (`lane_death`) |
+| Cable death | `link_up` low at both ends within 64 cycles, skew at most 8 | 5 cycles at each end, skew 0 | `make perf-link` (`cable_death`) |
 | Both ends enabled to `link_up` | within TestTime + 128 = 192 cycles, skew at most 8 | 91 to 95 cycles, skew 0 | `make perf-link` (`enable`) |
 | Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack | +27.9 ps (receiver, rx_expect into the registered first-present search); 14,362 cells, 2,416 registers, 6 register-file macros, 2,641 um2 | `make synth-link` |
 
