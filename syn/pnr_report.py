@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Layout summary of the router: slack at both corners, routing, DRC, cells and area."""
+"""Layout summary of the router or the link layer: slack at both corners, routing, DRC, cells and area."""
 
 import argparse
 import re
@@ -7,7 +7,7 @@ import sys
 from pathlib import Path
 
 PLATFORM = "asap7"
-DESIGN = "kz_router"
+DESIGNS = ("kz_router", "kz_link")
 CORNERS = ("WC", "BC")
 
 
@@ -116,11 +116,12 @@ def read_time(path):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("flow", type=Path, help="work folder of the flow")
+    parser.add_argument("--design", choices=DESIGNS, default="kz_router", help="top module of the layout")
     parser.add_argument("--time", type=Path, help="run time line of the layout")
     parser.add_argument("-o", "--output", type=Path, required=True)
     args = parser.parse_args()
 
-    tail = Path(PLATFORM) / DESIGN / "base"
+    tail = Path(PLATFORM) / args.design / "base"
     reports = args.flow / "reports" / tail
     logs = args.flow / "logs" / tail
     try:
@@ -140,7 +141,7 @@ def main():
     checks.append(("unrouted nets", str(unrouted), unrouted == 0))
     checks.append(("router DRC violations", str(drc), drc == 0))
 
-    lines = [f"{'Figure':44} {'Value':>22}  Result"]
+    lines = [f"Layout of {args.design}", f"{'Figure':44} {'Value':>22}  Result"]
     for name, value, passed in checks:
         lines.append(f"{name:44} {value:>22}  {'pass' if passed else 'FAIL'}")
     logic = sum(cells.values()) - cells["Fill cell"] - cells["Tap cell"]
