@@ -22,7 +22,12 @@ module tb_link;
   logic [NumPhyLanes-1:0] lane_ok_a;
   logic [NumPhyLanes-1:0] lane_ok_b;
 
+  // The gate-level run puts the synthesized netlist at end A (dv/gate/link.f)
+`ifdef KZ_TB_LINK_A_NETLIST
+  kz_link_netlist u_link_a (
+`else
   kz_link u_link_a (
+`endif
     .clk_i          (clk),
     .rst_ni         (end_a.rst_n),
     .router_flit_i  (end_a.router_flit_i),
