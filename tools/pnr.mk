@@ -119,4 +119,107 @@ pnr-eqcheck:
 pnr-report:
 	python3 $(KZ_ROOT)/syn/pnr_report.py $(PNR_FLOW_DIR) --time $(PNR_DIR)/flow_time.txt -o $(PNR_DIR)/report.txt
 
+# Link layer: the same steps for kz_link, with its own layout settings and
+# constraints, in build/pnr_link
+
+PNR_LINK_DIR = $(BUILD_DIR)/pnr_link
+PNR_LINK_CONFIG = $(KZ_ROOT)/syn/asap7/link/config.mk
+PNR_LINK_FLOW_DIR = $(PNR_LINK_DIR)/flow
+PNR_LINK_RESULTS = $(PNR_LINK_FLOW_DIR)/results/asap7/kz_link/base
+PNR_LINK_CHECKS = $(addprefix $(PNR_LINK_DIR)/,gate_reset.result gate_link.result eqcheck.result)
+
+pnr_link_flow = cd $(PNR_LINK_FLOW_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(PNR_LINK_CONFIG) KZ_PNR_DIR=$(PNR_LINK_DIR) \
+  OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES) \
+  -o $(PNR_LINK_RESULTS)/1_2_yosys.v -o $(PNR_LINK_RESULTS)/1_2_yosys.sdc
+
+.PHONY: pnr-link pnr-link-synth pnr-link-gate pnr-link-layout pnr-link-eqcheck pnr-link-report
+
+.NOTPARALLEL: pnr-link
+pnr-link: pnr-link-synth pnr-link-gate pnr-link-layout pnr-link-eqcheck pnr-link-report
+	@cat $(PNR_LINK_CHECKS)
+	@! grep -q FAIL $(PNR_LINK_CHECKS)
+
+pnr-link-synth: SYNTH_EXTRA_ARGS = -stages $(PNR_LINK_DIR)/synth/stages -same_polarity 1
+pnr-link-synth:
+	@$(synth_check_kit)
+	@rm -rf $(PNR_LINK_DIR)/synth
+	@mkdir -p $(PNR_LINK_DIR)/synth
+	@echo "synthesis: kz_link, log in $(PNR_LINK_DIR)/synth/synth.log"
+	@$(call synth_run,kz_link,$(KZ_ROOT)/syn/kz_link.sdc,$(PNR_LINK_DIR)/synth) \
+	  || (tail -n 40 $(PNR_LINK_DIR)/synth/synth.log; exit 1)
+
+pnr-link-layout:
+	@rm -rf $(PNR_LINK_FLOW_DIR)
+	@mkdir -p $(PNR_LINK_RESULTS)
+	cp -p $(PNR_LINK_DIR)/synth/netlist.v $(PNR_LINK_RESULTS)/1_2_yosys.v
+	cp -p $(KZ_ROOT)/syn/kz_link.sdc $(PNR_LINK_RESULTS)/1_2_yosys.sdc
+	@echo "layout: log in $(PNR_LINK_DIR)/flow.log"
+	@start=$$(date +%s); \
+	($(pnr_link_flow) finish) > $(PNR_LINK_DIR)/flow.log 2>&1; status=$$?; \
+	echo "layout: exit $$status after $$(( $$(date +%s) - start )) s" | tee $(PNR_LINK_DIR)/flow_time.txt; \
+	test $$status -eq 0 || (tail -n 40 $(PNR_LINK_DIR)/flow.log; exit 1)
+
+# Gate-level runs of the synthesized link layer, renamed to kz_link_netlist: reset
+# from unknown state, and one link test with end A as the netlist and end B as the RTL
+PNR_LINK_GATE_NETLIST = $(PNR_LINK_DIR)/gate/kz_link_netlist.v
+PNR_LINK_GATE_TEST ?= smoke
+
+# $(call pnr_link_gate_run,NAME,FILELIST,TOP,SEED,ARGS)
+pnr_link_gate_run = mkdir -p $(PNR_LINK_DIR)/gate/$(1) && cd $(PNR_LINK_DIR)/gate/$(1) && \
+  if KZ_GATE_NETLIST=$(PNR_LINK_GATE_NETLIST) $(call sim_run,$(2),$(3),$(4),$(PNR_GATE_SIM) $(5),sim.log) \
+     && grep -q "TEST PASSED" sim.log; then echo "PASS gate_$(1)"; else echo "FAIL gate_$(1)"; fi \
+  > $(PNR_LINK_DIR)/gate_$(1).result
+
+pnr-link-gate:
+	@rm -rf $(PNR_LINK_DIR)/gate $(PNR_LINK_DIR)/gate_*.result
+	@mkdir -p $(PNR_LINK_DIR)/gate
+	@sed '0,/^module kz_link(/s//module kz_link_netlist(/' $(PNR_LINK_DIR)/synth/netlist.v > $(PNR_LINK_GATE_NETLIST)
+	@grep -q '^module kz_link_netlist(' $(PNR_LINK_GATE_NETLIST) || (echo "gate: no module kz_link in the netlist"; exit 1)
+	@echo "gate: reset from unknown state, log in $(PNR_LINK_DIR)/gate/reset/sim.log"
+	@$(call pnr_link_gate_run,reset,$(KZ_ROOT)/dv/gate/link_reset.f,tb_gate_link_reset,1,)
+	@cat $(PNR_LINK_DIR)/gate_reset.result
+	@echo "gate: link_$(PNR_LINK_GATE_TEST), end A as netlist, log in $(PNR_LINK_DIR)/gate/link/sim.log"
+	@$(call pnr_link_gate_run,link,$(KZ_ROOT)/dv/gate/link.f,tb_link,$(LINK_SEED_$(PNR_LINK_GATE_TEST)),\
+	  +test=link_$(PNR_LINK_GATE_TEST) $(LINK_ARGS_$(PNR_LINK_GATE_TEST)))
+	@cat $(PNR_LINK_DIR)/gate_link.result
+
+# Equivalence of the routed link layer to the RTL, the buffer macros compared at their pins
+PNR_LINK_EQ_DIR = $(PNR_LINK_DIR)/eqcheck
+PNR_LINK_EQ_LIBS = $(subst $(pnr_space),$(pnr_comma)$(pnr_space),$(strip $(foreach lib,$(SYNTH_LINK_LIBS),'$(lib)')))
+
+pnr-link-eqcheck:
+	@rm -rf $(PNR_LINK_EQ_DIR) $(PNR_LINK_DIR)/eqcheck.result
+	@mkdir -p $(PNR_LINK_EQ_DIR)/in
+	@cd $(PNR_LINK_EQ_DIR) && $(GATESYN) ref --top kz_link $(addprefix --lib ,$(SYNTH_LINK_LIBS)) \
+	  $(addprefix -D ,$(SYNTH_DEFINES)) --findings in/ref.findings -o in/ref.v -f $(LINK_F) > ref.log 2>&1 \
+	  || (tail -n 20 ref.log; exit 1)
+	@cp $(PNR_LINK_RESULTS)/6_final.v $(PNR_LINK_EQ_DIR)/in/net.v
+	@cp -r $(PNR_LINK_DIR)/synth/stages $(PNR_LINK_EQ_DIR)/in/stages
+	@( echo "input_paths:"; \
+	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	   echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+	   echo "verilog_design1_top: 'kz_link'"; \
+	   echo "verilog_design2_top: 'kz_link'"; \
+	   echo "liberty_files: [$(PNR_LINK_EQ_LIBS)]"; \
+	   echo "mode: replace"; \
+	   echo "coarse_cells: true"; \
+	   echo "clock: ['clk_i']"; \
+	   echo "hints: ['in/stages']"; \
+	   echo "threads: 2"; \
+	   echo "budget_wall_s: $(PNR_EQ_BUDGET)"; \
+	   echo "budget_rss_gb: $(PNR_EQ_MEMORY)"; \
+	   echo "report_json: 'report.json'"; \
+	   echo "log_file: 'eqcheck.log'" ) > $(PNR_LINK_EQ_DIR)/job.yaml
+	@echo "eqcheck: routed link layer against the RTL, log in $(PNR_LINK_EQ_DIR)/eqcheck.out"
+	@cd $(PNR_LINK_EQ_DIR) && start=$$(date +%s); $(EQCHECK) --config job.yaml > eqcheck.out 2>&1; status=$$?; \
+	  if [ $$status -eq 0 ]; then echo "PASS eqcheck"; else echo "FAIL eqcheck: exit $$status"; fi \
+	  > $(PNR_LINK_DIR)/eqcheck.result; \
+	  echo "eqcheck: exit $$status after $$(( $$(date +%s) - start )) s"
+	@cat $(PNR_LINK_DIR)/eqcheck.result
+
+pnr-link-report:
+	python3 $(KZ_ROOT)/syn/pnr_report.py $(PNR_LINK_FLOW_DIR) --design kz_link \
+	  --time $(PNR_LINK_DIR)/flow_time.txt -o $(PNR_LINK_DIR)/report.txt
+
 .DEFAULT_GOAL := $(pnr_saved_goal)
