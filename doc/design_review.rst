@@ -382,7 +382,8 @@ further fault after the review, listed as L6.
      - ``make synth-link`` at 533 MHz on the slow corner (+27.9 ps with ideal
        clocks, after the oldest-mark search and the error-rate cause were
        shortened); link tests ``link_latency_p1`` and ``link_latency_p3``
-       (4 and 6 cycles, 3 + P at x4). Layout of the link layer not run yet.
+       (4 and 6 cycles, 3 + P at x4). ``make pnr-link`` closes the layout at
+       both corners after extraction, +349.3 ps setup at the slow corner.
    * - L6
      - High
      - Flit 0 is lost while B holds flit 1, and a retrain resumes A from B's

@@ -541,4 +541,6 @@ Synthesis
 The worst path is in the receiver, from ``rx_expect_q`` through the
 first-present search into ``first_present_q``, 32 cells deep. The same report
 gives a layout estimate, with wires from a rough placement, the clock tree and
-port buffers, of 4 ps slack.
+port buffers, of 4 ps slack. The routed layout of ``make pnr-link``, timed
+after extraction, has +349.3 ps at the slow corner, on a path from the
+controller's ``own_lanes_q`` into the receiver's ``nak_req_q``.

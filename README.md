@@ -79,6 +79,7 @@ it. `make pnr`, outside CI, lays out the whole router
 flat on ASAP7 and checks it: layout to GDS with both corners timed, equivalence
 of the routed netlist to the RTL, and two gate-level runs of the synthesized
 netlist (`tools/README.rst` lists the steps and the tool that runs each).
+`make pnr-link` does the same for the link layer.
 
 The three builds are the full router, the build without the detour table
 (`KZ_DETOUR_TABLE=0`) and the build without the hardware control relay
@@ -340,7 +341,7 @@ change for it. Its interface specification is `doc/link_interface.rst`.
 
 The figures below come from the link layer's testbench (two `kz_link` through a
 PHY model with P cycles per lane, router-side models with 16, 10 and 1 credits)
-in the team simulator, and from synthesis at the ASAP7 slow corner.
+in the team simulator, and from synthesis and layout on ASAP7.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -353,15 +354,28 @@ in the team simulator, and from synthesis at the ASAP7 slow corner.
 | Cable death | `link_up` low at both ends within 64 cycles, skew at most 8 | 4 cycles at each end, skew 0 | `make perf-link` (`cable_death`) |
 | Both ends enabled to `link_up` | within TestTime + 128 = 192 cycles, skew at most 8 | 91 to 95 cycles, skew 0 | `make perf-link` (`enable`) |
 | Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack | +27.9 ps (receiver, rx_expect into the registered first-present search); 14,362 cells, 2,416 registers, 6 register-file macros, 2,641 um2 | `make synth-link` |
+| Layout, ASAP7, 533 MHz (1.876 ns), flat, after extraction | no negative setup or hold slack at the slow (WC) and fast (BC) corners, every net routed, no router DRC violation | setup +349.3 ps (WC) and +743.7 ps (BC), hold +36.6 ps (WC) and +20.9 ps (BC), no failing endpoint, 0 unrouted nets, 0 DRC violations | `make pnr-link` |
+| Layout size | | 18,628 cells without fill and tap cells (2,416 registers, 6 register-file macros), 3,129 um2, 46% utilization, layout 87 s on three cores on a shared machine | `make pnr-link` |
+| Equivalence of the routed netlist to the RTL, buffer macros compared at their pins | proved, exit 0 | equivalent (exit 0), 6 macros compared at their pins, no unknown value taken as a don't-care, 18 s | `make pnr-link` |
+| Gate-level tests of the synthesized netlist | one link test with end A as the netlist, every control output known from the first clock in reset | `gate_link` (`link_smoke`, 1,684 flits A to B and 1,596 B to A, nothing lost) and `gate_reset` pass, and `link_random_1` passes as `gate_link` too | `make pnr-link`, `make pnr-link-gate PNR_LINK_GATE_TEST=random_1` |
+
+The layout is timed as the router's, after extraction with propagated clocks
+and with the reset timed from clock tree synthesis on (`syn/kz_link_reset.sdc`).
+The worst setup path at the slow corner runs from the controller's
+`u_ctrl.own_lanes_q[0]` into the receiver's `u_rx.nak_req_q[2]` (+349.3 ps),
+the path that synthesis also names as its latest. The worst hold path at the
+fast corner runs from `router_flit_i[112]` into the transmitter's
+`u_tx.body_q[112]` (+20.9 ps). About half of the 4,309 cells that layout adds
+are hold buffers (2,269). `make pnr-link`
+synthesizes with every register storing the value of its source, as the
+equivalence check needs (14,319 cells, +14.1 ps with ideal clocks).
 
 ### Known issues of the link layer
 
 Every feature of the link layer's specification is built and passes its own
 testbench. The items below are checks not yet run, limits and weaknesses.
 
-- Coverage, formal proofs and layout of the link layer have not been run. Its
-  timing rests on synthesis with ideal clocks: +27.9 ps at the slow corner, and
-  +4 ps in the layout estimate of the same report (`make synth-link`).
+- Coverage and formal proofs of the link layer have not been run.
 - Two link mutants are waived with a written reason each
   (`dv/mutants/waived.tsv`): M53 in the receiver and M56 in the transmit lanes
   change logic whose effect no input sequence of the link layer can show. Both
