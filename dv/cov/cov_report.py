@@ -57,7 +57,7 @@ def source_lines(fields):
 class Coverage:
     """Lines and branches of rtl/, merged over instances."""
 
-    def __init__(self, points, root):
+    def __init__(self, points, root, scope=None):
         self.lines = collections.defaultdict(int)
         self.branches = collections.defaultdict(int)
         rtl = os.path.join(root, "rtl") + os.sep
@@ -66,6 +66,8 @@ class Coverage:
             if not path.startswith(rtl) or fields["t"] not in ("line", "branch"):
                 continue
             relative = os.path.relpath(path, root)
+            if scope and not any(fnmatch.fnmatch(relative, pattern) for pattern in scope):
+                continue
             kind = fields.get("o", "")
             if kind != "block" and kind not in BRANCH_KINDS:
                 raise ReportError(f"{relative}:{fields['l']}: unknown kind of point '{kind}'")
@@ -75,6 +77,9 @@ class Coverage:
             if kind in BRANCH_KINDS:
                 key = (relative, int(fields["l"]), fields.get("n", ""), kind)
                 self.branches[key] += count
+
+    def files(self):
+        return {path for path, _ in self.lines}
 
     def drop(self, keep):
         """Removes what keep() refuses, returning the number of lines and branches removed."""
@@ -220,6 +225,9 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--threshold", type=float, default=90.0)
     parser.add_argument("--uncovered", help="file for the list of uncovered lines and branches")
+    parser.add_argument("--scope", action="append", metavar="PATTERN",
+                        help="count only rtl/ files that match, e.g. 'rtl/linklayer/*' (repeatable)")
+    parser.add_argument("--by-file", action="store_true", help="also print each file's figures")
     parser.add_argument("builds", nargs="+", metavar="BUILD=FILE",
                         help="merged coverage of each build, the full build first")
     args = parser.parse_args()
@@ -231,12 +239,16 @@ def main():
         name, _, path = item.partition("=")
         if not path:
             raise ReportError(f"expected BUILD=FILE, got {item}")
-        builds.append((name, Coverage(read_points(path), root)))
+        builds.append((name, Coverage(read_points(path), root, args.scope)))
 
-    exclusions = read_exclusions(args.exclusions)
-    files = rtl_files(root)
-    for exclusion in exclusions:
-        exclusion.resolve(root, files)
+    # An exclusion counts only in runs that have data of one of its files, because the router
+    # and the link layer are measured apart
+    measured = set().union(*(coverage.files() for _, coverage in builds))
+    exclusions = []
+    for exclusion in read_exclusions(args.exclusions):
+        exclusion.resolve(root, rtl_files(root))
+        if any(path in measured for path in exclusion.spans):
+            exclusions.append(exclusion)
 
     def keep(path, line):
         return not any(exclusion.covers(path, line) for exclusion in exclusions)
@@ -272,6 +284,17 @@ def main():
         unit_lines = {k: v for k, v in full.lines.items() if k[0].startswith(prefix)}
         unit_branches = {k: v for k, v in full.branches.items() if k[0].startswith(prefix)}
         print(f"{unit:<12}{figure(*hits(unit_lines)):>22}{figure(*hits(unit_branches)):>22}")
+
+    if args.by_file:
+        print()
+        print(f"{'File':<40}{'Lines':>22}{'Branches':>22}")
+        for path in sorted(full.files()):
+            file_lines = {k: v for k, v in full.lines.items() if k[0] == path}
+            file_branches = {k: v for k, v in full.branches.items() if k[0] == path}
+            low = any(table and percent(*hits(table)) < args.threshold
+                      for table in (file_lines, file_branches))
+            print(f"{path:<40}{figure(*hits(file_lines)):>22}{figure(*hits(file_branches)):>22}"
+                  f"{'  under ' + format(args.threshold, '.0f') + '%' if low else ''}")
 
     # Reduced builds: only what the full build lacks is their own
     print()

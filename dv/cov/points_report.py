@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Cover points of the network testbench, from Verilator coverage data files"""
+"""Cover points of the network and link testbenches, from Verilator coverage data files"""
 
 import argparse
 import os
@@ -88,6 +88,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("data", nargs="+", help="Verilator coverage data file (.dat)")
     parser.add_argument("--list", action="store_true", help="print the points found in the data")
+    parser.add_argument("--points", default=POINTS, help="list of the cover points")
+    parser.add_argument("--known", default=KNOWN, help="points not expected to be hit, with reasons")
     args = parser.parse_args()
 
     errors = []
@@ -99,14 +101,15 @@ def main():
             print(f"error: {error}", file=sys.stderr)
         return 1 if errors else 0
 
-    points = read_list(POINTS, errors, with_reason=False)
-    known = read_list(KNOWN, errors, with_reason=True)
+    points = read_list(args.points, errors, with_reason=False)
+    known = read_list(args.known, errors, with_reason=True)
     for name in known:
         if name not in points:
-            errors.append(f"known.txt names {name}, which is no cover point")
+            errors.append(f"{os.path.basename(args.known)} names {name}, which is no cover point")
     for name in sorted(counts):
         if name not in points:
-            errors.append(f"{name} is in the data but not in points.txt (regenerate it with --list)")
+            errors.append(f"{name} is in the data but not in {os.path.basename(args.points)} "
+                          f"(regenerate it with --list)")
 
     hit = failed = waived = absent = 0
     for name in points:
