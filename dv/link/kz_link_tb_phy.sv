@@ -195,6 +195,19 @@ module kz_link_tb_phy
     for (int i = 0; i < NumPhyLanes; i++)
       if (word[i].valid !== 1'b1) word[i].valid = 1'b0;
 
+    // Decode for the coverage
+    ctl.sent_good = good_flit;
+    ctl.sent = flit;
+    ctl.set_seen = set_seen;
+    ctl.set = set;
+    ctl.flit_lanes = 0;
+    for (int i = 0; i < NumPhyLanes; i++)
+      if (tx_i[i].valid === 1'b1 && !set_is_good(tx_i[i].data, phy_index_t'(i))) ctl.flit_lanes++;
+    ctl.received = kz_ll_flit_t'({word[3].data, word[2].data, word[1].data, word[0].data});
+    ctl.received_good = word[0].valid && word[1].valid && word[2].valid && word[3].valid &&
+        crc24(ctl.received[CheckedBits-1:0]) == ctl.received.crc &&
+        (ctl.received.kind == FlitData || ctl.received.kind == FlitIdle);
+
     line[0] <= word;
     ok_line[0] <= ok;
     for (int i = 1; i < MaxLatency; i++) begin

@@ -40,6 +40,16 @@ interface kz_link_tb_phy_if
   int unsigned entry_flag_run = 0;
   int unsigned entry_cycle = 0;
 
+  // Decode of the current cycle for the coverage: the sender's link flit at x4, the lanes
+  // that carry link flit chunks, its first good set, and the flit after the model's errors
+  logic        sent_good = 1'b0;
+  kz_ll_flit_t sent = '0;
+  int unsigned flit_lanes = 0;
+  logic        set_seen = 1'b0;
+  kz_ll_set_t  set = '0;
+  logic        received_good = 1'b0;
+  kz_ll_flit_t received = '0;
+
   initial
     for (int lane = 0; lane < NumPhyLanes; lane++) lane_mode[lane] = LaneAlive;
 endinterface

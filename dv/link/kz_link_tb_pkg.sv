@@ -126,5 +126,9 @@ package kz_link_tb_pkg;
   `include "kz_link_tb_env.svh"
   `include "kz_link_tb_tests.svh"
   `include "kz_link_tb_tests_cases.svh"
+  // Last, because Verilator no longer finds std::semaphore once a covergroup precedes its use
+  `include "kz_link_tb_coverage.svh"
+
+  kz_link_tb_coverage coverage;
 
 endpackage

@@ -107,6 +107,11 @@ module tb_link;
     $finish;
   endfunction
 
+  // Coverage samples at the falling edge, when the pins and the PHY model have settled
+  always @(negedge clk)
+    if (kz_link_tb_pkg::coverage != null)
+      kz_link_tb_pkg::coverage.step(u_link_a.duplicate, u_link_b.duplicate);
+
   // Watchdog: a test that hangs fails here
   int unsigned max_cycles = 200000;
   always @(posedge clk)
@@ -128,6 +133,7 @@ module tb_link;
     kz_link_tb_pkg::phy_vif[0] = phy_ab;
     kz_link_tb_pkg::phy_vif[1] = phy_ba;
 
+    kz_link_tb_pkg::coverage = new();
     env = new();
     tests = new(env);
     fork
