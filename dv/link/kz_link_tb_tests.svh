@@ -28,7 +28,8 @@ class kz_link_tb_tests;
       "link_reset_b", "link_not_ready", "link_disable", "link_retrain_limit",
       "link_train_timeout", "link_enable_skew", "link_regs", "link_irq", "link_random_1",
       "link_random_2", "link_random_3", "link_replay_count_timer", "link_replay_count_nak",
-      "link_replay_count_mixed", "link_ack_beyond_send", "link_flag_lost":
+      "link_replay_count_mixed", "link_ack_beyond_send", "link_flag_lost", "link_retrain_x2",
+      "link_retrain_x1", "link_nak_lost_range":
         return 1;
       default: return 0;
     endcase
@@ -60,6 +61,7 @@ class kz_link_tb_tests;
       "link_error_rate": error_rate();
       "link_error_burst": error_burst();
       "link_nak_lost": nak_lost();
+      "link_nak_lost_range": nak_lost_range();
       "link_replay_timer": replay_timer();
       "link_seq_wrap": seq_wrap();
       "link_replay_count_timer": replay_count_timer();
@@ -80,6 +82,8 @@ class kz_link_tb_tests;
       "link_retrain_firmware_b": retrain_firmware(EndB);
       "link_retrain_both": retrain_both();
       "link_retrain_during_replay": retrain_during_replay();
+      "link_retrain_x2": retrain_narrow(4'b0011);
+      "link_retrain_x1": retrain_narrow(4'b0001);
       "link_cable_death": death(1, 1);
       "link_direction_death_ab": death(1, 0);
       "link_direction_death_ba": death(0, 1);
@@ -429,6 +433,30 @@ class kz_link_tb_tests;
   endtask
 
   // With the NAK lost and no repeat before it, the replay timer recovers the flit
+  // Three flits in a row lost and their NAK lost too, in each direction, so that the
+  // receiver repeats a NAK of three flits
+  task nak_lost_range();
+    env.min_flits = 500;
+    bring_up();
+    env.saturate(3'b001);
+    for (int i = 0; i < 4; i++) begin
+      int from = i % 2;
+      env.wait_cycles(300);
+      env.phy[from].corrupt_match = MatchData;
+      env.phy[from].corrupt_left = 3;
+      env.phy[1 - from].corrupt_match = MatchNak;
+      env.phy[1 - from].corrupt_left = 1;
+      wait_until_corrupted(from, 500, "data flits");
+      wait_until_corrupted(1 - from, 500, "NAK");
+    end
+    env.wait_cycles(600);
+    env.quiesce();
+    for (int side = 0; side < 2; side++) begin
+      env.expect_counter(side, CntNakReceived, 2);
+      expect_retrains(side, 0, 0, 0, 0, 0);
+    end
+  endtask
+
   task replay_timer();
     int unsigned tag;
     int unsigned replays_base;
@@ -937,6 +965,81 @@ class kz_link_tb_tests;
     expect_retrains(EndA, 0, 0, 0, 1, 1);
     expect_retrains(EndB, 0, 0, 0, 1, 1);
     for (int side = 0; side < 2; side++) expect_no_downs(side);
+  endtask
+
+  // Firmware, error-rate and replay-limit retrains from each end at x2 or x1. The PHY model
+  // picks single flits only at x4, so the errors here are bursts on the lanes in use.
+  task retrain_narrow(phy_mask_t mask);
+    int unsigned cycles_per_flit = NumPhyLanes / $countones(mask);
+    env.min_flits = 300;
+    env.lane_mask[EndA] = mask;
+    env.lane_mask[EndB] = mask;
+    bring_up();
+
+    // Up to ten retrains at an end, over the default limit of eight
+    env.write_both(LlRegRetrainLimit, 32);
+    expect_masks(mask, mask);
+    env.traffic(40);
+    env.wait_cycles(400);
+
+    for (int starter = 0; starter < 2; starter++) begin
+      int other = 1 - starter;
+
+      // Firmware
+      env.request_retrain(starter == EndA, starter == EndB);
+      settle("firmware retrain");
+      expect_causes(starter, RetrainFirmware);
+
+      // Error rate, 12 flits corrupted
+      env.apb[starter].write(LlRegErrorLimit, 8);
+      env.phy[other].burst_lanes = mask;
+      env.phy[other].burst_left = 12 * cycles_per_flit;
+      settle("error-rate retrain");
+      expect_causes(starter, RetrainError);
+      env.apb[starter].write(LlRegErrorLimit, KzLlDefaultCfg.ErrorLimit);
+
+      // Replay limit: nothing from the starter gets through until it retrains, and the far
+      // end's error-rate rule is out of reach
+      env.apb[other].write(LlRegErrorWindow, 16);
+      env.apb[other].write(LlRegErrorLimit, 255);
+      env.apb[starter].write(LlRegReplayTimeout, 64);
+      env.phy[starter].burst_lanes = mask;
+      env.phy[starter].burst_left = 32'hFFFF_FFFF;
+      wait_retrain_sets(starter, 3000, "replay limit");
+      env.phy[starter].burst_left = 0;
+      settle("replay-limit retrain");
+      expect_causes(starter, RetrainReplay);
+      env.apb[other].write(LlRegErrorWindow, KzLlDefaultCfg.ErrorWindow);
+      env.apb[other].write(LlRegErrorLimit, KzLlDefaultCfg.ErrorLimit);
+      env.apb[starter].write(LlRegReplayTimeout, KzLlDefaultCfg.ReplayTimeout);
+    end
+
+    if (mask != 4'b0011) return;
+
+    // Lane losses at each end, first at x2, then at x1 with the lost lane back but unused
+    for (int starter = 0; starter < 2; starter++) begin
+      int other = 1 - starter;
+      env.phy[other].lane_mode[1] = LaneLoud;
+      settle("lane 1 lost at x2");
+      expect_causes(starter, RetrainLane);
+      env.phy[other].lane_mode[1] = LaneAlive;
+      env.wait_cycles(400);
+      env.phy[other].lane_mode[0] = LaneLoud;
+      settle("lane 0 lost at x1");
+      expect_causes(starter, RetrainLane);
+    end
+    expect_masks(4'b0010, 4'b0010);
+  endtask
+
+  task settle(string what);
+    env.wait_cycles(RetrainWait);
+    env.wait_active(ActiveLimit, what);
+    env.wait_cycles(300);
+  endtask
+
+  task expect_causes(int starter, retrain_cause_e cause);
+    env.expect_retrain_cause(starter, cause);
+    env.expect_retrain_cause(1 - starter, RetrainPartner);
   endtask
 
   // Loud death of one direction or of both. The lanes come back before the back-off ends.

@@ -22,6 +22,7 @@ $(eval $(call link_test,crc_one,7,))
 $(eval $(call link_test,error_rate,8,))
 $(eval $(call link_test,error_burst,9,))
 $(eval $(call link_test,nak_lost,10,))
+$(eval $(call link_test,nak_lost_range,46,))
 $(eval $(call link_test,replay_timer,11,))
 $(eval $(call link_test,seq_wrap,12,))
 $(eval $(call link_test,replay_count_timer,41,))
@@ -46,6 +47,8 @@ $(eval $(call link_test,retrain_firmware_a,24,))
 $(eval $(call link_test,retrain_firmware_b,25,))
 $(eval $(call link_test,retrain_both,26,))
 $(eval $(call link_test,retrain_during_replay,27,))
+$(eval $(call link_test,retrain_x2,44,))
+$(eval $(call link_test,retrain_x1,45,))
 
 # Drops, resets and link control
 $(eval $(call link_test,cable_death,28,))
@@ -72,9 +75,10 @@ $(eval $(call link_test,random_2,102,))
 $(eval $(call link_test,random_3,103,))
 
 LINK_TESTS := smoke rate_x4 rate_x2 rate_x1 latency_p1 latency_p3 crc_one error_rate error_burst \
-  nak_lost replay_timer seq_wrap replay_count_timer replay_count_nak replay_count_mixed lane_loud_a lane_loud_b lane_silent_a lane_silent_b lane_second \
+  nak_lost nak_lost_range replay_timer seq_wrap replay_count_timer replay_count_nak replay_count_mixed lane_loud_a lane_loud_b lane_silent_a lane_silent_b lane_second \
   lane_l4 lane_back retrain_error_a retrain_error_b retrain_replay_a retrain_replay_b \
-  retrain_firmware_a retrain_firmware_b retrain_both retrain_during_replay cable_death \
+  retrain_firmware_a retrain_firmware_b retrain_both retrain_during_replay retrain_x2 retrain_x1 \
+  cable_death \
   direction_death_ab direction_death_ba drop_unacked reset_a reset_b not_ready disable \
   retrain_limit train_timeout enable_skew regs irq random_1 random_2 random_3 ack_beyond_send flag_lost
 
@@ -92,11 +96,11 @@ $(LINK_RESULTS): $(BUILD_DIR)/results/link_%.result: FORCE
 	    echo "PASS link_$*" > $@; else echo "FAIL link_$*" > $@; fi
 	@cat $@
 
-# Verilator: one binary runs every test
+# Verilator: one binary runs every test and counts line and branch coverage for make coverage
 VERILATOR ?= verilator
 LINK_VL_DIR = $(LINK_DIR)/vl
 LINK_VL_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
-  --top-module tb_link --x-initial unique -CFLAGS -O1
+  --top-module tb_link --x-initial unique -CFLAGS -O1 --coverage-line --coverage-user
 LINK_SOURCES := $(wildcard $(KZ_ROOT)/rtl/linklayer/*.sv $(KZ_ROOT)/rtl/common/*.sv $(KZ_ROOT)/rtl/pkg/*.sv \
   $(KZ_ROOT)/rtl/kz_link.f $(KZ_ROOT)/dv/link/*.sv $(KZ_ROOT)/dv/link/*.svh $(KZ_ROOT)/dv/link/*.f)
 
@@ -110,6 +114,7 @@ test-link-verilator: $(LINK_VL_RESULTS)
 
 $(LINK_VL_RESULTS): $(BUILD_DIR)/results/link_vl_%.result: $(LINK_VL_DIR)/Vtb_link FORCE
 	@mkdir -p $(BUILD_DIR)/results $(LINK_DIR)/vl_run_$*
+	@rm -f $(LINK_DIR)/vl_run_$*/coverage.dat
 	@cd $(LINK_DIR)/vl_run_$* && \
 	  if $< +test=link_$* $(LINK_ARGS_$*) +verilator+seed+$(LINK_SEED_$*) \
 	       +verilator+error+limit+100000 > sim.log 2>&1 \
