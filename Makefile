@@ -21,7 +21,7 @@ DEFINES_norelay := +define+KZ_CONTROL_RELAY=0
 all: lint elab test
 
 # What CI runs: every check, then one summary of the test and mutant results
-ci: $(BUILD_DIR)/results/coverage.result mutants formal lint elab test-unit test-net test-link
+ci: $(BUILD_DIR)/results/coverage.result $(BUILD_DIR)/results/coverage_link.result mutants formal lint elab test-unit test-net test-link
 	$(KZ_ROOT)/dv/bin/summarize $(BUILD_DIR)/results $(KZ_ROOT)/dv/known_failures.txt
 
 # Lint

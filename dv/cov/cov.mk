@@ -1,5 +1,5 @@
 # Line and branch coverage of rtl/ in Verilator, over the unit testbenches and the network
-# tests, merged for each router build
+# tests, merged for each router build, and of the link layer over its own testbenches
 
 COV_DIR = $(BUILD_DIR)/cov
 VERILATOR_COVERAGE ?= verilator_coverage
@@ -13,8 +13,8 @@ cov_net_tests = $(foreach t,$(filter-out $(COV_NET_SKIP),$(NET_TESTS)),$(if $(fi
 
 # Unit testbenches counted. The allocator's, the input port's and the registers' take by far
 # the longest to build in Verilator (their tasks are copied into every caller), and the network
-# tests run all three units.
-COV_UNITS := $(filter-out allocator input_port regs,$(UNIT_TESTS))
+# tests run all three units. The link layer's units are counted with the link layer.
+COV_UNITS := $(filter-out allocator input_port regs ll_%,$(UNIT_TESTS))
 
 COV_DATA_full = $(foreach t,$(call cov_net_tests,full),$(NET_DIR)/vl_run_$(t)/coverage.dat) \
   $(foreach t,$(COV_UNITS),$(COV_DIR)/unit_run_$(t)/coverage.dat)
@@ -83,5 +83,41 @@ $(BUILD_DIR)/results/coverage.result: $(COV_NET_BINARIES) $(foreach b,$(COV_BUIL
 	cat $(COV_DIR)/report.txt; \
 	echo "$$verdict coverage" > $@
 
-coverage: $(BUILD_DIR)/results/coverage.result
-	@grep -q "^PASS" $<
+coverage: $(BUILD_DIR)/results/coverage.result $(BUILD_DIR)/results/coverage_link.result
+	@grep -q "^PASS" $(BUILD_DIR)/results/coverage.result
+	@grep -q "^PASS" $(BUILD_DIR)/results/coverage_link.result
+
+# Link layer: every test of LINK_TESTS from the one Verilator binary of test-link-verilator,
+# and the CRC's unit testbench. The receiver's is left out because Verilator itself runs for
+# more than five minutes on it, before any C++ is compiled, so -O0 does not help. The link
+# tests run the receiver in both ends.
+COV_LINK_UNITS := ll_crc
+COV_LINK_SCOPE := 'rtl/linklayer/*' rtl/common/kz_ram_1r1w.sv
+COV_LINK_POINTS := $(KZ_ROOT)/dv/cov/points/link_points.txt
+COV_LINK_KNOWN := $(KZ_ROOT)/dv/cov/points/link_known.txt
+COV_LINK_DATA = $(foreach t,$(LINK_TESTS),$(LINK_DIR)/vl_run_$(t)/coverage.dat) \
+  $(foreach t,$(COV_LINK_UNITS),$(COV_DIR)/unit_run_$(t)/coverage.dat)
+COV_LINK_RESULTS = $(LINK_VL_RESULTS) \
+  $(foreach t,$(COV_LINK_UNITS),$(BUILD_DIR)/results/unit_vl_$(t).result)
+
+$(COV_DIR)/link.dat: $(COV_LINK_RESULTS)
+	@mkdir -p $(COV_DIR)
+	@missing=0; for f in $(COV_LINK_DATA); do \
+	  [ -s $$f ] || { echo "coverage: no data in $$f"; missing=1; }; done; [ $$missing -eq 0 ]
+	@$(VERILATOR_COVERAGE) --write $@ --write-info $(COV_DIR)/link.info $(COV_LINK_DATA) \
+	  > $(COV_DIR)/link.log 2>&1 || (cat $(COV_DIR)/link.log; rm -f $@; exit 1)
+
+# Cover points are read from the link testbench's runs only, the unit testbenches have none
+$(BUILD_DIR)/results/coverage_link.result: $(COV_DIR)/link.dat FORCE
+	@verdict=PASS; \
+	python3 $(KZ_ROOT)/dv/cov/cov_report.py --root $(KZ_ROOT) --exclusions $(COV_EXCLUSIONS) \
+	  --threshold $(COV_THRESHOLD) --uncovered $(COV_DIR)/link_uncovered.txt --by-file \
+	  $(foreach p,$(COV_LINK_SCOPE),--scope $(p)) link=$(COV_DIR)/link.dat \
+	  > $(COV_DIR)/link_report.txt 2>&1 || verdict=FAIL; \
+	echo >> $(COV_DIR)/link_report.txt; \
+	echo "Cover points of the link test plan" >> $(COV_DIR)/link_report.txt; \
+	python3 $(COV_POINTS) --points $(COV_LINK_POINTS) --known $(COV_LINK_KNOWN) \
+	  $(foreach t,$(LINK_TESTS),$(LINK_DIR)/vl_run_$(t)/coverage.dat) \
+	  >> $(COV_DIR)/link_report.txt 2>&1 || verdict=FAIL; \
+	cat $(COV_DIR)/link_report.txt; \
+	echo "$$verdict coverage_link" > $@
