@@ -97,7 +97,8 @@ Tests by feature
        ``link_latency_p1``, ``link_latency_p3``
    * - CRC errors, NAK and replay
      - ``link_crc_one``, ``link_error_rate``, ``link_error_burst``,
-       ``link_nak_lost``, ``link_replay_timer``, ``link_seq_wrap``,
+       ``link_nak_lost``, ``link_nak_lost_range``, ``link_replay_timer``,
+       ``link_seq_wrap``,
        ``link_replay_count_timer``, ``link_replay_count_nak``,
        ``link_replay_count_mixed`` (replay counters against the replays seen
        on the lanes)
@@ -114,7 +115,8 @@ Tests by feature
        ``link_retrain_replay_a``, ``link_retrain_replay_b``,
        ``link_retrain_firmware_a``, ``link_retrain_firmware_b``,
        ``link_retrain_both`` (one flagged set corrupted),
-       ``link_retrain_during_replay``, ``link_retrain_limit``,
+       ``link_retrain_during_replay``, ``link_retrain_x2``,
+       ``link_retrain_x1``, ``link_retrain_limit``,
        ``link_train_timeout``
    * - Drops
      - ``link_cable_death``, ``link_direction_death_ab``,
@@ -189,20 +191,83 @@ the router's.
      - a model of the order and hold rules (duplicates, missing ranges, NAK
        requests and repeats, delivery order, sequence wrap)
 
-Cover points for later
-----------------------
+Coverage
+--------
 
-These are not written yet. Most are sampled at the pins or from the register
-agent. Duplicates are sampled from the receiver's duplicate pulse, because
-nothing at the pins shows them.
+``make coverage`` measures the link layer apart from the router and writes its
+verdict to ``build/results/coverage_link.result``. The data come from the
+Verilator binary of ``make test-link-verilator``, which is built once with line
+and user coverage and runs every test of ``LINK_TESTS``, and from the unit
+testbench ``unit_ll_crc``. The receiver's unit testbench is left out, because
+Verilator itself runs for more than five minutes on it before any C++ is
+compiled. The link tests exercise the receiver at both ends anyway.
 
-* each retrain cause at each width, started by either end
-* each down cause
-* a NAK of one flit and a NAK of more flits
-* a NAK repeated for the same range
-* a replay by the timer
-* duplicates at the receiver
-* sequence numbers wrapping under traffic
-* a credit count difference of more than one in a received flit
-* a lane coming back and used by the next retrain
-* each interrupt cause
+Line and branch coverage of ``rtl/linklayer`` and ``rtl/common/kz_ram_1r1w.sv``
+must each reach 90%. Code that cannot run is left out through
+``dv/cov/exclusions.txt``, where every entry gives its reason. The report in
+``build/cov/link_report.txt`` gives the figures of each file, and
+``build/cov/link_uncovered.txt`` lists what was missed. Note that Verilator
+counts no hit on a branch arm whose only statement returns from a function, so
+``lanes_of`` and ``width_of`` in ``kz_ll_ctrl.sv`` show missed lines although
+every link-up runs them. We leave them in the figures.
+
+The cover points are covergroups in ``dv/link/kz_link_tb_coverage.svh``,
+sampled at the falling edge of the clock. Register values are taken from every
+completed APB read, whichever part of the testbench made it. The PHY model
+decodes link flits only at x4, so the NAK, wrap and credit points come from
+x4 traffic.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 44 40
+
+   * - Covergroup
+     - Bins
+     - Sampled from
+   * - ``cg_retrain``
+     - each retrain cause (lane, error, replay, firmware, partner) at x1, x2
+       and x4, at A and at B
+     - ``CAUSE.LAST_RETRAIN``, with the width the end was receiving at when
+       it sent its first retrain set
+   * - ``cg_down``
+     - each down cause
+     - ``CAUSE.LAST_DOWN`` and the ``DOWN_*`` counters
+   * - ``cg_nak``
+     - a NAK of one flit and of more, crossed with a first or a repeated NAK
+       (the same range as the previous NAK in that direction)
+     - link flits as they leave the sender
+   * - ``cg_replay``
+     - a replay after a NAK, a replay by the timer
+     - ``REPLAY_NAK`` and ``REPLAY_TIMER`` read above zero
+   * - ``cg_sequence``
+     - a duplicate at either receiver, a data flit numbered 0 after one
+       numbered 63
+     - the receivers' duplicate pulse, link flits as they leave the sender
+   * - ``cg_credit``
+     - a credit count that grew by one and by more, on each router lane
+     - good link flits after the PHY model's errors, against the last good
+       one of that direction
+   * - ``cg_lane_back``
+     - a receive lane missing in one Active ``STATUS`` read and back in the
+       next, with ``link_up`` high in between, at A and at B
+     - ``STATUS.RX_LANES``
+   * - ``cg_irq``
+     - each ``IRQ_STATUS`` bit
+     - ``IRQ_STATUS`` bits read as set
+
+Duplicates are the one point taken from inside the block, because nothing at
+the pins shows them. ``kz_link`` keeps the receiver's pulse for this.
+
+Every bin is listed in ``dv/cov/points/link_points.txt``, and one that is not
+expected to be hit is in ``dv/cov/points/link_known.txt`` with its reason. A bin
+that is neither hit nor listed fails the result. After a change of the
+covergroups the list is written again with
+``dv/cov/points_report.py --list`` from the data of the link runs.
+
+The narrow widths come from ``link_retrain_x2`` and ``link_retrain_x1``. Each
+brings the link up with ``LANE_MASK`` at 0011 or 0001 and has each end start a
+firmware, an error-rate and a replay-limit retrain. The errors there are bursts
+on the lanes in use. ``link_retrain_x2`` then takes lane 1 away from each end
+(a lane retrain at x2), brings it back unused and takes lane 0 away (a lane
+retrain at x1). ``link_nak_lost_range`` loses three flits in a row and their
+NAK, so that the receiver repeats a NAK of three flits.
