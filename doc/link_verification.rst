@@ -6,9 +6,8 @@ The link layer is verified in simulation in a testbench of its own, in which two
 each end and a reference model written from the Kolwezi-RTR link layer
 interface specification. Two unit testbenches cover the CRC and the
 receiver's order logic. Tests are self-checking, directed or constrained-random
-on fixed seeds, and run with the RTL's assertions on. The testbench and the
-tests are written alongside the RTL and have not been run yet, so this page
-gives no results.
+on fixed seeds, and run with the RTL's assertions on. The results are in the
+README, each with the make target that measured it.
 
 Testbench
 ---------
