@@ -354,6 +354,8 @@ in the team simulator, and from synthesis and layout on ASAP7.
 | Cable death | `link_up` low at both ends within 64 cycles, skew at most 8 | 5 cycles at each end, skew 0 | `make perf-link` (`cable_death`) |
 | Both ends enabled to `link_up` | within TestTime + 128 = 192 cycles, skew at most 8 | 91 to 95 cycles, skew 0 | `make perf-link` (`enable`) |
 | Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack | +27.9 ps (receiver, rx_expect into the registered first-present search); 14,362 cells, 2,416 registers, 6 register-file macros, 2,641 um2 | `make synth-link` |
+| Line and branch coverage of `rtl/linklayer` | at least 90% each | lines 97.4% (920 of 945), branches 95.4% (349 of 366), over the 51 link tests and `unit_ll_crc` in Verilator, with the exclusions of `dv/cov/exclusions.txt`; `kz_ll_ctrl.sv` alone has 86.8% of its branches | `make coverage` (`coverage_link`) |
+| Cover points of the link test plan | each hit or listed with a reason | 74 of 75 bins hit, the other listed in `dv/cov/points/link_known.txt` (cannot occur) | `make coverage` (`coverage_link`) |
 | Layout, ASAP7, 533 MHz (1.876 ns), flat, after extraction | no negative setup or hold slack at the slow (WC) and fast (BC) corners, every net routed, no router DRC violation | setup +349.3 ps (WC) and +743.7 ps (BC), hold +36.6 ps (WC) and +20.9 ps (BC), no failing endpoint, 0 unrouted nets, 0 DRC violations | `make pnr-link` |
 | Layout size | | 18,628 cells without fill and tap cells (2,416 registers, 6 register-file macros), 3,129 um2, 46% utilization, layout 87 s on three cores on a shared machine | `make pnr-link` |
 | Equivalence of the routed netlist to the RTL, buffer macros compared at their pins | proved, exit 0 | equivalent (exit 0), 6 macros compared at their pins, no unknown value taken as a don't-care, 18 s | `make pnr-link` |
@@ -375,7 +377,13 @@ equivalence check needs (14,319 cells, +14.1 ps with ideal clocks).
 Every feature of the link layer's specification is built and passes its own
 testbench. The items below are checks not yet run, limits and weaknesses.
 
-- Coverage and formal proofs of the link layer have not been run.
+- Formal proofs of the link layer have not been run.
+- Line coverage counts every link test but not the receiver's unit testbench,
+  whose Verilator build did not finish. `kz_ll_ctrl.sv` reaches 86.8% of its
+  branches: Verilator does not count arms of its width and lane functions that
+  only return, and disabling the link during training, a lane lost or the router
+  not ready during a retrain, and a config phase sent back to its test phase are
+  not reached by any test.
 - Two link mutants are waived with a written reason each
   (`dv/mutants/waived.tsv`): M53 in the receiver and M56 in the transmit lanes
   change logic whose effect no input sequence of the link layer can show. Both
@@ -388,8 +396,6 @@ testbench. The items below are checks not yet run, limits and weaknesses.
 - The link testbench gives every lane of one direction the same PHY latency,
   because deskew is the PHY's job, and decodes flits for its targeted
   corruption and replay counts at x4 only.
-- The unit testbench of the receiver (`unit_ll_rx`) runs in the simulator only.
-  Its Verilator build did not finish within nine minutes.
 - A timer replay and a NAK that name the same flit can send it twice, when the
   NAK arrives after the timer's replay left. The receiver drops the second copy.
 - The NAK repeat takes its range from a search one cycle old, so it can name a
