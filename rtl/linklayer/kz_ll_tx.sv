@@ -190,7 +190,9 @@ module kz_ll_tx
   // the same flit and the router may fill their slots at once.
   assign ack_accepted = peer_i.valid && seq_distance(tx_ack_q, peer_i.ack) <= stored_count;
   assign ack_beyond = ack_accepted && seq_distance(tx_ack_q, peer_i.ack) > sent_count;
-  assign progress = ack_accepted && peer_i.ack != tx_ack_q;
+  // Every ack lies in the window (a_ack_in_window), so progress needs only the
+  // compare, which keeps the window check off the timer's paths
+  assign progress = peer_i.valid && peer_i.ack != tx_ack_q;
   assign resume_in_range = seq_distance(tx_ack_q, resume_seq_i) <= stored_count;
   assign resume = resume_i && resume_in_range;
 
