@@ -379,9 +379,10 @@ further fault after the review, listed as L6.
      - The three register stages stay. The CRC has a stage of its own behind
        the flit register, apart from the flit choice and the input budget,
        and the receiver checks the CRC and decides the order in parallel.
-     - ``make synth-link`` at 533 MHz on the slow corner (+27.9 ps with ideal
-       clocks, after the oldest-mark search and the error-rate cause were
-       shortened); link tests ``link_latency_p1`` and ``link_latency_p3``
+     - ``make synth-link`` at 533 MHz on the slow corner (+58.5 ps with ideal
+       clocks, after the oldest-mark search, the ack progress and the
+       error-rate cause were shortened); ``make pnr-link`` +349.3 ps at the
+       slow corner after extraction; link tests ``link_latency_p1`` and ``link_latency_p3``
        (4 and 6 cycles, 3 + P at x4). ``make pnr-link`` closes the layout at
        both corners after extraction, +349.3 ps setup at the slow corner.
    * - L6

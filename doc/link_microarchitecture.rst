@@ -507,17 +507,17 @@ Synthesis
    * - Figure
      - Value
    * - worst setup slack, ideal clocks
-     - +27.9 ps
+     - +58.5 ps
    * - total negative slack
      - 0 ps
    * - cells
-     - 14,362
+     - 14,259
    * - registers
      - 2,416
    * - macros
      - 6
    * - area
-     - 2,641 um2
+     - 2,631 um2
 
 .. list-table::
    :header-rows: 1
@@ -538,9 +538,9 @@ Synthesis
    * - ``u_regs``
      - 833
 
-The worst path is in the receiver, from ``rx_expect_q`` through the
-first-present search into ``first_present_q``, 32 cells deep. The same report
+The worst path is in the transmitter, from ``tx_ack_q`` through the replay
+timer's bookkeeping into ``timer_mark_q``, 22 cells deep. The same report
 gives a layout estimate, with wires from a rough placement, the clock tree and
-port buffers, of 4 ps slack. The routed layout of ``make pnr-link``, timed
+port buffers, of 1 ps slack. The routed layout of ``make pnr-link``, timed
 after extraction, has +349.3 ps at the slow corner, on a path from the
 controller's ``own_lanes_q`` into the receiver's ``nak_req_q``.
