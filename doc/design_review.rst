@@ -381,10 +381,10 @@ further fault after the review, listed as L6.
        and the receiver checks the CRC and decides the order in parallel.
      - ``make synth-link`` at 533 MHz on the slow corner (+58.5 ps with ideal
        clocks, after the oldest-mark search, the ack progress and the
-       error-rate cause were shortened); ``make pnr-link`` +349.3 ps at the
-       slow corner after extraction; link tests ``link_latency_p1`` and ``link_latency_p3``
-       (4 and 6 cycles, 3 + P at x4). ``make pnr-link`` closes the layout at
-       both corners after extraction, +349.3 ps setup at the slow corner.
+       error-rate cause were shortened); ``make pnr-link`` closes the layout
+       at both corners after extraction, +349.3 ps setup at the slow corner;
+       link tests ``link_latency_p1`` and ``link_latency_p3`` (4 and 6
+       cycles, 3 + P at x4).
    * - L6
      - High
      - Flit 0 is lost while B holds flit 1, and a retrain resumes A from B's
