@@ -81,6 +81,7 @@ class kz_tb_apb extends kz_apb_port;
         kz_pkg::RegMboxTxCmd: if (sb != null) sb.on_mailbox_send(node, tx_payload, data, cycle);
         kz_pkg::RegMboxRxPop: if (sb != null) sb.on_mailbox(sb.index_of[node], rx_flit, cycle);
         kz_pkg::RegBankCmd: if (sb != null) sb.on_bank_command(node, data, cycle);
+        kz_pkg::RegTableAddr, kz_pkg::RegTableData: if (sb != null) sb.on_table_write(node, addr, data);
         default: ;
       endcase
     end else begin

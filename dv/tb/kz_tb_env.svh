@@ -100,6 +100,7 @@ class kz_tb_env;
       if (generating) generate_traffic();
       foreach (ingress[i]) ingress[i].step(scoreboard, cycle);
       foreach (egress[i]) egress[i].step(scoreboard, cycle);
+      scoreboard.sample_pins(cycle);
     end
   endtask
 

@@ -48,6 +48,17 @@ typedef struct {
   int unsigned upto;
 } kz_tb_span;
 
+// What a lost-path ejection met at its router, by the tables written there and the link pins
+typedef enum int {
+  LostUnbound,
+  LostNoEntry,
+  LostLinksDown,
+  LostLinksChanged,
+  LostPathLive
+} kz_tb_lost_e;
+
+localparam int NumLost = 5;
+
 // Sees every head on a link before the scoreboard checks it; packet is null when unknown
 virtual class kz_tb_hop_observer;
   pure virtual function void on_hop(int node, int link_end, kz_pkg::kz_flit_t flit,
@@ -95,6 +106,25 @@ class kz_tb_scoreboard;
   // Ejected packets go back to the user at the ejecting node, who sends them again
   kz_tb_ingress ingress[];
   bit          reinject_ejected = 1;
+
+  // Table entries as written over APB, by node, bank and index, and as armed, by node and epoch
+  int          table_index[int];
+  int          table_bank[int];
+  bit [17:0]   table_written[int][int][int];
+  bit [17:0]   armed_entries[int][int][int];
+  int          armed_bank[int][int];
+
+  // link_up at each router pin (reset counts as down), as cycles it rose and fell
+  bit          pin_up[kz_tb_pkg::MaxEnds];
+  int unsigned pin_rises[kz_tb_pkg::MaxEnds][$];
+  int unsigned pin_falls[kz_tb_pkg::MaxEnds][$];
+
+  // Lost-path ejections by what the router had, and how often one packet was ejected
+  int unsigned lost_kinds[NumLost];
+  int unsigned lost_recovered;
+  int unsigned lost_reinjected;
+  int unsigned ejections_of[int unsigned];
+  bit          lost_trace;
 
   kz_tb_hop_observer observer;
   bit          finished_ids[int unsigned];
@@ -281,6 +311,12 @@ class kz_tb_scoreboard;
         bank_state[node][bank] = kz_pkg::BankLoaded;
         bank_epoch[node][bank] = epoch;
         open_span(node, SpanLive, epoch, cycle);
+        if (armed_entries.exists(node) && armed_entries[node].exists(epoch))
+          armed_entries[node][epoch].delete();
+        armed_bank[node][epoch] = bank;
+        if (table_written.exists(node) && table_written[node].exists(bank))
+          foreach (table_written[node][bank][index])
+            armed_entries[node][epoch][index] = table_written[node][bank][index];
       end
       2'(kz_pkg::BankCmdCommit): begin
         int loaded = -1;
@@ -309,6 +345,7 @@ class kz_tb_scoreboard;
   endfunction
 
   function void banks_reset(int node, int unsigned cycle);
+    forget_tables(node);
     if (!bank_state.exists(node)) return;
     foreach (bank_state[node][bank]) begin
       if (bank_state[node][bank] != kz_pkg::BankFree) begin
@@ -348,6 +385,117 @@ class kz_tb_scoreboard;
 
   function int unsigned stay_start(kz_tb_packet packet);
     return packet.by_link ? packet.arrive_cycle : packet.inject_cycle;
+  endfunction
+
+  // Table entries as the router took them over APB. A reset leaves the banks unknown.
+  function void on_table_write(int node, bit [11:0] addr, bit [31:0] data);
+    if (!table_index.exists(node)) begin
+      table_index[node] = 0;
+      table_bank[node] = 0;
+    end
+    if (addr == kz_pkg::RegTableAddr) begin
+      table_index[node] = int'(data[11:0]);
+      table_bank[node] = int'(data[16]);
+      return;
+    end
+    table_written[node][table_bank[node]][table_index[node]] = data[17:0];
+    table_index[node] = (table_index[node] + 1) % 4096;
+  endfunction
+
+  function void forget_tables(int node);
+    table_index.delete(node);
+    table_bank.delete(node);
+    table_written.delete(node);
+    armed_entries.delete(node);
+    armed_bank.delete(node);
+  endfunction
+
+  // link_up at every router pin, once per cycle
+  function void sample_pins(int unsigned cycle);
+    foreach (node_of[i]) begin
+      bit running = kz_tb_pkg::node_vif[i].rst_n === 1'b1;
+      for (int port = 1; port <= kz_pkg::NumNetPorts; port++) begin
+        int link_end = end_of(i, port);
+        bit up = running && kz_tb_pkg::net_vif.link_up[link_end] === 1'b1;
+        if (up == pin_up[link_end]) continue;
+        pin_up[link_end] = up;
+        if (up) pin_rises[link_end].push_back(cycle);
+        else pin_falls[link_end].push_back(cycle);
+      end
+    end
+  endfunction
+
+  // Ports that could send in every cycle from..upto (every = 1) or in some cycle of it. A port
+  // sends from the hold and settle time after its link_up rose until the cycle it falls. The
+  // window is widened by a cycle each way, because the pins are sampled between edges.
+  function bit [5:0] ports_live(int index, int unsigned from, int unsigned upto, bit every);
+    int unsigned delay = kz_pkg::KzDefaultCfg.LinkHoldCycles + kz_pkg::KzDefaultCfg.LinkSettleCycles + 1;
+    bit [5:0] mask = '0;
+    for (int port = 1; port <= kz_pkg::NumNetPorts; port++) begin
+      int link_end = end_of(index, port);
+      foreach (pin_rises[link_end][k]) begin
+        int unsigned live_from = pin_rises[link_end][k] + delay;
+        int unsigned live_upto = k < pin_falls[link_end].size() ? pin_falls[link_end][k] : Open;
+        if (every ? (live_from + 1 <= from && live_upto > upto + 1)
+                  : (live_from <= upto + 1 && live_upto + 1 >= from))
+          mask[port-1] = 1;
+      end
+    end
+    return mask;
+  endfunction
+
+  // A lost-path ejection against the entry its bank held and the links the router saw. The
+  // head's stamp names the bank: its own binding for an escape or control head, the current
+  // bank at the recovery for an adaptive one.
+  function void record_lost_path(int node, kz_tb_packet packet, kz_pkg::kz_header_t header,
+                                 int unsigned cycle);
+    int index = index_of[node];
+    int stamp = int'(header.epoch);
+    int unsigned from = stay_start(packet);
+    bit recovered = packet.in_lane == int'(kz_pkg::LaneAdaptive);
+    bit phase = !recovered && packet.phase;
+    bit bound;
+    int bank = -1;
+    bit [17:0] entry = '0;
+    bit [17:0] planned = '0;
+    bit [5:0] legal, always_live, sometimes_live;
+    kz_tb_lost_e kind;
+
+    bound = armed_entries.exists(node) && armed_entries[node].exists(stamp) &&
+        (recovered ? span_met(node, SpanCommitted, stamp, from, cycle) : live_at(node, stamp, from));
+    if (bound) begin
+      bank = armed_bank[node][stamp];
+      if (armed_entries[node][stamp].exists(packet.dest)) entry = armed_entries[node][stamp][packet.dest];
+    end
+    if (epoch_tables.exists(stamp)) planned = epoch_tables[stamp].entry(node, packet.dest);
+    legal = phase ? entry[5:0] : entry[11:6] | entry[5:0];
+    always_live = legal & ports_live(index, from, cycle, 1'b1);
+    sometimes_live = legal & ports_live(index, from, cycle, 1'b0);
+
+    if (!bound) kind = LostUnbound;
+    else if ((legal & 6'(model.built_ports(node))) == '0) kind = LostNoEntry;
+    else if (always_live != '0) kind = LostPathLive;
+    else if (sometimes_live != '0) kind = LostLinksChanged;
+    else kind = LostLinksDown;
+
+    lost_kinds[kind]++;
+    if (recovered) lost_recovered++;
+    if (packet.reinject) lost_reinjected++;
+    ejections_of[packet.id] = ejections_of.exists(packet.id) ? ejections_of[packet.id] + 1 : 1;
+
+    if (lost_trace || kind == LostPathLive || (bound && entry[11:0] != planned[11:0]))
+      $display("lost path: cycle %0d node %03h packet %0d dest %03h lane %0d%s ejection %0d, stay from %0d, epoch %0d bank %0d entry up %06b down %06b (planned %06b %06b) phase %0b, legal %06b, live throughout %06b, live at times %06b: %s",
+               cycle, node, packet.id, packet.dest, packet.in_lane, recovered ? " recovered" : "",
+               ejections_of[packet.id], from, stamp, bank, entry[11:6], entry[5:0], planned[11:6],
+               planned[5:0], phase, legal, ports_live(index, from, cycle, 1'b1),
+               ports_live(index, from, cycle, 1'b0), kind.name());
+    if (bound && entry[11:0] != planned[11:0])
+      error($sformatf("%s: bank %0d of %03h holds up %06b down %06b for epoch %0d, the firmware planned up %06b down %06b",
+                      packet.describe(), bank, node, entry[11:6], entry[5:0], stamp,
+                      planned[11:6], planned[5:0]));
+    if (kind == LostPathLive)
+      error($sformatf("%s: ejected at %03h for a lost path while port mask %06b of its bank %0d (epoch %0d) was live",
+                      packet.describe(), node, always_live, bank, stamp));
   endfunction
 
   // Control messages
@@ -1244,6 +1392,7 @@ class kz_tb_scoreboard;
         error($sformatf("%s: ejected with TUSER reinject %0b cause %0d, header cause %0d",
                         packet.describe(), users[0].reinject, users[0].cause,
                         header.eject_cause));
+      record_lost_path(node, packet, header, cycle);
       packet.state = PacketEjected;
       ejected++;
       lost_paths++;
@@ -1343,6 +1492,7 @@ class kz_tb_scoreboard;
         if (!legal)
           error($sformatf("%s: ejected into the mailbox of %03h for a lost path, the model has%s",
                           packet.describe(), node, set_text(eject_set(node, packet))));
+        if (!by_rule && !packet.neighbour) record_lost_path(node, packet, header, cycle);
         lost_paths++;
         ejections_at[node]++;
         control_ejections_at[node] = control_ejections_at.exists(node) ?
@@ -1561,6 +1711,19 @@ class kz_tb_scoreboard;
     if (controls_sent + reports > 0)
       $display("scoreboard: control messages sent %0d, fault reports %0d, mailbox pops %0d, lost-path ejections %0d, timeouts %0d",
                controls_sent, reports, mailbox_delivered, lost_paths, timeouts);
+    if (lost_paths > 0) begin
+      int unsigned again = 0, most = 0;
+      foreach (ejections_of[id]) begin
+        if (ejections_of[id] > 1) again++;
+        if (ejections_of[id] > most) most = ejections_of[id];
+      end
+      $display("scoreboard: lost paths: unbound %0d, no table port %0d, table ports down %0d, table ports up for part of the stay %0d, a table port live %0d",
+               lost_kinds[LostUnbound], lost_kinds[LostNoEntry], lost_kinds[LostLinksDown],
+               lost_kinds[LostLinksChanged], lost_kinds[LostPathLive]);
+      $display("scoreboard: lost paths: %0d recoveries, %0d escape or control heads, %0d of reinjected packets, %0d packets ejected, %0d of them more than once, at most %0d times",
+               lost_recovered, lost_paths - lost_recovered, lost_reinjected,
+               ejections_of.size(), again, most);
+    end
     if (trips + truncations + drains + reset_losses + dead_losses + exposures > 0)
       $display("scoreboard: faults: trips %0d truncated %0d drained %0d (hidden heads %0d, over a return %0d) exposed %0d (escape %0d) lost to resets %0d to dead nodes %0d cut %0d mailbox %0d",
                trips, truncations, drains, hidden_drains, drains_over_return, exposures,

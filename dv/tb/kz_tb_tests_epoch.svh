@@ -711,6 +711,7 @@ class kz_tb_tests_epoch extends kz_tb_tests;
   // Ejections under load, reinjected by the user, with no deadlock
   task reinject_load();
     env.threshold = plusarg("threshold", 2);
+    scoreboard.lost_trace = plusarg("lost_trace", 0) != 0;
     start_epoch();
     fw.report_settle = plusarg("settle", 1500);
     traffic(plusarg("load", 500), 100, 0);
