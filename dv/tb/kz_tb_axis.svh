@@ -11,11 +11,13 @@ class kz_tb_ingress;
   bit          own_beat;
   int          gap_percent = 10;
 
-  // Ejected packets waiting to be sent again. They go ahead of new packets, and their
-  // storage is a count of whole packets because the specification gives no bound yet.
+  // Ejected packets waiting to be sent again, ahead of new packets. The store holds whole
+  // packets, and an ejected packet that finds it full is dropped, as the specification lets
+  // the user do, and counted here and by the scoreboard.
   kz_tb_packet reinject_store[$];
   int          reinject_depth = 64;
   int          reinject_high;
+  int unsigned dropped;
 
   // Statistics
   int unsigned beats_sent;
@@ -41,6 +43,10 @@ class kz_tb_ingress;
 
   function bit idle();
     return current == null && queue.size() == 0 && reinject_store.size() == 0;
+  endfunction
+
+  function bit full();
+    return reinject_store.size() >= reinject_depth;
   endfunction
 
   function void store(kz_tb_packet packet);

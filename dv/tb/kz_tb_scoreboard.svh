@@ -103,9 +103,13 @@ class kz_tb_scoreboard;
   int          bank_epoch[int][2];
   kz_tb_span   spans[int][$];
 
-  // Ejected packets go back to the user at the ejecting node, who sends them again
+  // Ejected packets go back to the user at the ejecting node, who sends them again. A user
+  // whose store is full drops the packet, and the drop is kept here by its ejection cause.
   kz_tb_ingress ingress[];
   bit          reinject_ejected = 1;
+  int unsigned user_drops[3];
+  int unsigned dropped;
+  kz_pkg::eject_cause_e dropped_ids[int unsigned];
 
   // Table entries as written over APB, by node, bank and index, and as armed, by node and epoch
   int          table_index[int];
@@ -496,6 +500,16 @@ class kz_tb_scoreboard;
     if (kind == LostPathLive)
       error($sformatf("%s: ejected at %03h for a lost path while port mask %06b of its bank %0d (epoch %0d) was live",
                       packet.describe(), node, always_live, bank, stamp));
+  endfunction
+
+  // A user whose store is full drops the ejected packet, which is kept here by its cause
+  function void drop_by_user(int index, kz_tb_packet packet, kz_pkg::eject_cause_e cause);
+    user_drops[int'(cause)]++;
+    dropped++;
+    dropped_ids[packet.id] = cause;
+    ingress[index].dropped++;
+    packet.state = PacketLost;
+    packets.delete(packet.id);
   endfunction
 
   // Control messages
@@ -1319,6 +1333,8 @@ class kz_tb_scoreboard;
         error($sformatf("egress %03h: packet %0d delivered again", node, id));
       else if (lost_ids.exists(id))
         error($sformatf("egress %03h: packet %0d delivered after it was lost", node, id));
+      else if (dropped_ids.exists(id))
+        error($sformatf("egress %03h: packet %0d delivered after the user dropped it", node, id));
       else error($sformatf("egress %03h: unknown packet %0d", node, id));
       return;
     end
@@ -1409,6 +1425,10 @@ class kz_tb_scoreboard;
 
     // The user keeps an ejected packet and sends it again from this node, with its own source
     if (!at_dest && reinject_ejected && ingress.size() > 0) begin
+      if (ingress[index].full()) begin
+        drop_by_user(index, packet, users[0].cause);
+        return;
+      end
       packet.state = PacketQueued;
       packet.reinject = 1;
       packet.hops = 0;
@@ -1724,6 +1744,9 @@ class kz_tb_scoreboard;
                lost_recovered, lost_paths - lost_recovered, lost_reinjected,
                ejections_of.size(), again, most);
     end
+    if (dropped > 0)
+      $display("scoreboard: dropped by the user with a full store %0d: lost path %0d, timeout %0d",
+               dropped, user_drops[int'(kz_pkg::EjectLostPath)], user_drops[int'(kz_pkg::EjectTimeout)]);
     if (trips + truncations + drains + reset_losses + dead_losses + exposures > 0)
       $display("scoreboard: faults: trips %0d truncated %0d drained %0d (hidden heads %0d, over a return %0d) exposed %0d (escape %0d) lost to resets %0d to dead nodes %0d cut %0d mailbox %0d",
                trips, truncations, drains, hidden_drains, drains_over_return, exposures,

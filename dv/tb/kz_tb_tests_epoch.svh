@@ -710,8 +710,10 @@ class kz_tb_tests_epoch extends kz_tb_tests;
 
   // Ejections under load, reinjected by the user, with no deadlock
   task reinject_load();
+    int unsigned drops_seen = 0;
     env.threshold = plusarg("threshold", 2);
     scoreboard.lost_trace = plusarg("lost_trace", 0) != 0;
+    foreach (env.ingress[i]) env.ingress[i].reinject_depth = plusarg("reinject_depth", 64);
     start_epoch();
     fw.report_settle = plusarg("settle", 1500);
     traffic(plusarg("load", 500), 100, 0);
@@ -722,10 +724,27 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     wait_settled(80000);
     env.wait_cycles(plusarg("cycles", 1000));
     finish_epoch(40000, 1);
-    $display("RESULT reinject_load ejected_lost_path %0d ejected_timeout %0d reinjected %0d storage_high %0d",
-             scoreboard.lost_paths, scoreboard.timeouts, reinjected_total(), reinject_high());
+    $display("RESULT reinject_load ejected_lost_path %0d ejected_timeout %0d reinjected %0d storage_high %0d dropped_lost_path %0d dropped_timeout %0d",
+             scoreboard.lost_paths, scoreboard.timeouts, reinjected_total(), reinject_high(),
+             scoreboard.user_drops[int'(kz_pkg::EjectLostPath)],
+             scoreboard.user_drops[int'(kz_pkg::EjectTimeout)]);
     if (scoreboard.lost_paths + scoreboard.timeouts == 0)
       kz_tb_pkg::tb_error("reinject_load: no packet was ejected");
+
+    // Every drop is one ejection the user could not keep, and every packet is accounted for
+    foreach (env.ingress[i]) drops_seen += env.ingress[i].dropped;
+    if (drops_seen != scoreboard.dropped || scoreboard.dropped != scoreboard.dropped_ids.size() ||
+        scoreboard.user_drops[int'(kz_pkg::EjectLostPath)] + scoreboard.user_drops[int'(kz_pkg::EjectTimeout)] != scoreboard.dropped)
+      kz_tb_pkg::tb_error($sformatf("reinject_load: %0d drops by the users, %0d in the scoreboard, %0d by cause",
+                                    drops_seen, scoreboard.dropped,
+                                    scoreboard.user_drops[int'(kz_pkg::EjectLostPath)] +
+                                    scoreboard.user_drops[int'(kz_pkg::EjectTimeout)]));
+    if (scoreboard.created != scoreboard.delivered + scoreboard.mailbox_delivered + scoreboard.lost +
+        scoreboard.dead_drops + scoreboard.dropped)
+      kz_tb_pkg::tb_error($sformatf("reinject_load: %0d packets created, %0d delivered, %0d to mailboxes, %0d lost, %0d to dead nodes, %0d dropped by the users",
+                                    scoreboard.created, scoreboard.delivered,
+                                    scoreboard.mailbox_delivered, scoreboard.lost,
+                                    scoreboard.dead_drops, scoreboard.dropped));
   endtask
 
   // One-flit packets in a network whose every router is in a fault region
