@@ -189,6 +189,94 @@ test ``X`` on that build, and ``X_3d`` runs it on 4x4x4.
        budget of 2), none of them in a make list yet
      -
 
+Reinjection under load
+----------------------
+
+``reinject_load`` runs uniform traffic with a blocked-head threshold of 2
+cycles. It fails the X+ link of router (1, 1) 500 cycles after traffic starts
+and the Y- link of router (2, 2) 400 cycles later, so both failed links end at
+router (2, 1). The firmware learns the faults from the routers' reports and
+computes new tables 1,500 cycles after the last report it reads (``+settle``).
+The test runs 1,000 more cycles once the firmware has settled, drains the
+network and makes the common end-of-test checks.
+
+The user model of each node keeps ejected packets in a store of 64 whole
+packets (``+reinject_depth``) and sends them again ahead of new packets. A
+packet ejected while the store is full is dropped, as the interface
+specification allows. The scoreboard keeps each drop with its ejection cause,
+and the test checks that the drops counted by the users, by the scoreboard and
+by cause agree, and that every packet created was delivered, popped from a
+mailbox, lost to a fault, discarded for a dead destination or dropped. Drops
+are reported and do not fail the test.
+
+Every lost-path ejection, in this test and in all others, is checked against
+the router's state as the testbench sees it from the pins. The scoreboard keeps the table entries each
+router took over APB, bank by bank, and the contents of a bank when it was
+armed. It samples ``link_up`` at every router pin and takes a port as able to
+send from 49 cycles after its ``link_up`` rose until it fell. The head's
+epoch stamp names the bank it used (the bank it was bound to, or the current
+bank for a recovery). It is an error when that bank's entry has a legal port
+that could send during the head's whole stay at the router, and when the entry
+differs from the firmware's tables of that epoch. With ``+lost_trace=1`` every
+record is printed.
+
+For example, in ``reinject_load`` an adaptive packet for (2, 1) reaches (1, 1)
+after the X+ link of (1, 1) has failed. X+ is its only minimal port, so
+the head is parked, and after 2 cycles it is recovered onto the escape lane.
+The current bank still holds the tables from before the fault, whose entry at
+(1, 1) for (2, 1) has X+ as its only port, so the head is ejected. The user
+sends it again from (1, 1), where the same happens, until the new tables are
+committed. The scoreboard records each of these ejections with the table ports
+down for the whole stay.
+
+All 550 lost-path ejections on 4x4x1 and all 2,104 on 4x4x4 (with a store
+large enough to keep every packet) are of this kind, at the three routers on
+the failed links and for five router and destination pairs. One packet comes
+back about every 220 cycles on 4x4x1 and every 570 cycles on 4x4x4, the time
+it takes to get through its user's store again, so each trapped packet is
+ejected several times. The ejections stop when the new tables are committed,
+which is about 2,200 cycles after the first failure on 4x4x1 and 7,800 cycles
+on 4x4x4, where the firmware node is still reading the bring-up reports when
+the links fail. Escape timeouts happen only during the change, which takes 344
+and 1,281 cycles.
+
+The table gives the runs of both sizes with the seeds of ``tb_epoch.mk``. The
+second 4x4x4 run has a store of 100,000 packets (``+reinject_depth=100000``)
+and matches the run of the release tree, which failed on the full store. Run
+times are wall-clock times in the simulator on a shared eight-core machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Lost-path ejections
+     - Escape timeouts
+     - Packets ejected (more than once, most times)
+     - Fullest store
+     - Drops
+     - Run time
+   * - ``reinject_load`` (4x4x1)
+     - 550
+     - 18
+     - 129 (96, 14)
+     - 52
+     - 0
+     - 108 s
+   * - ``reinject_load_3d`` (4x4x4)
+     - 2,069
+     - 55
+     - 304 (244, 28)
+     - 64
+     - 93, all lost path
+     - 607 s
+   * - ``reinject_load_3d``, large store
+     - 2,104
+     - 55
+     - 302 (247, 30)
+     - 127
+     - 0
+     - 376 s
+
 Coverage
 --------
 

@@ -199,13 +199,32 @@ Tests that fail:
 - None in CI: every test of `make test-net` passes in the simulator and in
   Verilator.
 - `reinject_load_3d` (`make test-net-long`, 4x4x4 at 0.4 flits/node/cycle)
-  fails because the testbench's user model overflows its reinjection store of
-  64 packets: 2,104 packets were ejected as lost escape paths and 55 by the
-  escape timeout, and the fullest store reached 127 packets. The router follows
-  its specification here (ejected packets are not lost and the user must size
-  the store, see the reinjection item below), but the number of ejections under
-  this load has not been examined, and whether the test passed before this
-  release is not known, because it was not run then.
+  failed on the release tree because the testbench's user model treated a full
+  reinjection store of 64 packets as an error (2,104 lost-path ejections, 55
+  escape timeouts, fullest store 127 packets). The user model now drops and
+  counts an ejected packet when its store is full, as the specification allows,
+  and the test passes with 93 packets dropped, all of them lost-path ejections
+  (2,069 lost-path ejections and 55 timeouts in that run). The ejections come
+  from the old tables and not from a router defect. Both failed links end at
+  router (2, 1, 0). Until the new tables are committed, an adaptive head at one
+  of the three routers on those links whose minimal ports are all on failed
+  links is parked, recovered after the test's blocked-head threshold of 2 cycles
+  and ejected, because the old up*/down* entry for its destination has no other
+  port (five router and destination pairs). Its user sends it again from the
+  same router, where the same thing happens, so one packet was ejected up to 30
+  times in the run with 2,104 ejections. The scoreboard now checks every
+  lost-path ejection against the entry its bank was loaded with and the router's
+  link pins, and in every case the entry's legal ports were down for the whole
+  stay. The count follows from how long the old tables stay current, at about a
+  quarter of an ejection per cycle in both sizes. On 4x4x1 (`reinject_load`) the
+  firmware reads the fault reports at once and starts the change 1,500 cycles
+  (the test's settle time) after the second one, so ejections run from cycle 832
+  to 3,067 (550 ejections, fullest store 52). On 4x4x4 the firmware node is
+  still reading the 384 bring-up reports when the links fail, and the change
+  takes 1,281 cycles instead of 344, so ejections run from cycle 1,362 to 9,164
+  (2,104 ejections). The escape timeouts grow with the change in the same way
+  (18 against 55). Details are in "Kolwezi-RTR verification", section
+  "Reinjection under load".
 
 Missed targets and checks not run in full:
 
