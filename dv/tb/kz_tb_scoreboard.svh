@@ -448,58 +448,78 @@ class kz_tb_scoreboard;
     return mask;
   endfunction
 
-  // A lost-path ejection against the entry its bank held and the links the router saw. The
-  // head's stamp names the bank: its own binding for an escape or control head, the current
-  // bank at the recovery for an adaptive one.
+  // A committed bank at the router in every cycle from..upto, by the accepted bank commands
+  function bit committed_throughout(int node, int unsigned from, int unsigned upto);
+    int unsigned reach = from;
+    bit moved = 1;
+    if (!spans.exists(node)) return 1;
+    while (moved && reach <= upto) begin
+      moved = 0;
+      foreach (spans[node][k])
+        if (spans[node][k].kind == SpanCommitted && spans[node][k].from <= reach &&
+            (spans[node][k].upto == Open || spans[node][k].upto > reach)) begin
+          reach = spans[node][k].upto == Open ? upto + 1 : spans[node][k].upto;
+          moved = 1;
+        end
+    end
+    return reach > upto;
+  endfunction
+
+  // A lost-path ejection against the entries its bank was armed with and the links the router
+  // saw. An escape or control head used the bank of its header epoch. An ejected header keeps
+  // the epoch it arrived with, so for a recovery every bank current during the stay is tried,
+  // and the router only missed a path when each of them had a legal port live throughout.
   function void record_lost_path(int node, kz_tb_packet packet, kz_pkg::kz_header_t header,
                                  int unsigned cycle);
     int index = index_of[node];
-    int stamp = int'(header.epoch);
     int unsigned from = stay_start(packet);
     bit recovered = packet.in_lane == int'(kz_pkg::LaneAdaptive);
     bit phase = !recovered && packet.phase;
-    bit bound;
-    int bank = -1;
-    bit [17:0] entry = '0;
-    bit [17:0] planned = '0;
-    bit [5:0] legal, always_live, sometimes_live;
-    kz_tb_lost_e kind;
+    bit [5:0] built = 6'(model.built_ports(node));
+    bit [5:0] always_up = ports_live(index, from, cycle, 1'b1);
+    bit [5:0] sometimes_up = ports_live(index, from, cycle, 1'b0);
+    int epochs[$];
+    string text = "";
+    kz_tb_lost_e kind = LostPathLive;
 
-    bound = armed_entries.exists(node) && armed_entries[node].exists(stamp) &&
-        (recovered ? span_met(node, SpanCommitted, stamp, from, cycle) : live_at(node, stamp, from));
-    if (bound) begin
-      bank = armed_bank[node][stamp];
-      if (armed_entries[node][stamp].exists(packet.dest)) entry = armed_entries[node][stamp][packet.dest];
+    if (!recovered && armed_entries.exists(node) && armed_entries[node].exists(int'(header.epoch)) &&
+        live_at(node, int'(header.epoch), from))
+      epochs.push_back(int'(header.epoch));
+    if (recovered && armed_entries.exists(node) && committed_throughout(node, from, cycle))
+      foreach (armed_entries[node][e]) if (span_met(node, SpanCommitted, e, from, cycle)) epochs.push_back(e);
+    if (epochs.size() == 0) kind = LostUnbound;
+
+    foreach (epochs[k]) begin
+      int e = epochs[k];
+      bit [17:0] entry = armed_entries[node][e].exists(packet.dest) ? armed_entries[node][e][packet.dest] : '0;
+      bit [17:0] planned = epoch_tables.exists(e) ? epoch_tables[e].entry(node, packet.dest) : entry;
+      bit [5:0] legal = phase ? entry[5:0] : entry[11:6] | entry[5:0];
+      kz_tb_lost_e bank_kind;
+      if ((legal & built) == '0) bank_kind = LostNoEntry;
+      else if ((legal & always_up) != '0) bank_kind = LostPathLive;
+      else if ((legal & sometimes_up) != '0) bank_kind = LostLinksChanged;
+      else bank_kind = LostLinksDown;
+      if (bank_kind < kind) kind = bank_kind;
+      text = {text, $sformatf(", epoch %0d bank %0d up %06b down %06b", e, armed_bank[node][e],
+                              entry[11:6], entry[5:0])};
+      if (entry[11:0] != planned[11:0])
+        error($sformatf("%s: bank %0d of %03h holds up %06b down %06b for epoch %0d, the firmware planned up %06b down %06b",
+                        packet.describe(), armed_bank[node][e], node, entry[11:6], entry[5:0], e,
+                        planned[11:6], planned[5:0]));
     end
-    if (epoch_tables.exists(stamp)) planned = epoch_tables[stamp].entry(node, packet.dest);
-    legal = phase ? entry[5:0] : entry[11:6] | entry[5:0];
-    always_live = legal & ports_live(index, from, cycle, 1'b1);
-    sometimes_live = legal & ports_live(index, from, cycle, 1'b0);
-
-    if (!bound) kind = LostUnbound;
-    else if ((legal & 6'(model.built_ports(node))) == '0) kind = LostNoEntry;
-    else if (always_live != '0) kind = LostPathLive;
-    else if (sometimes_live != '0) kind = LostLinksChanged;
-    else kind = LostLinksDown;
 
     lost_kinds[kind]++;
     if (recovered) lost_recovered++;
     if (packet.reinject) lost_reinjected++;
     ejections_of[packet.id] = ejections_of.exists(packet.id) ? ejections_of[packet.id] + 1 : 1;
 
-    if (lost_trace || kind == LostPathLive || (bound && entry[11:0] != planned[11:0]))
-      $display("lost path: cycle %0d node %03h packet %0d dest %03h lane %0d%s ejection %0d, stay from %0d, epoch %0d bank %0d entry up %06b down %06b (planned %06b %06b) phase %0b, legal %06b, live throughout %06b, live at times %06b: %s",
+    if (lost_trace || kind == LostPathLive)
+      $display("lost path: cycle %0d node %03h packet %0d dest %03h lane %0d%s ejection %0d, stay from %0d, phase %0b%s, live throughout %06b, live at times %06b: %s",
                cycle, node, packet.id, packet.dest, packet.in_lane, recovered ? " recovered" : "",
-               ejections_of[packet.id], from, stamp, bank, entry[11:6], entry[5:0], planned[11:6],
-               planned[5:0], phase, legal, ports_live(index, from, cycle, 1'b1),
-               ports_live(index, from, cycle, 1'b0), kind.name());
-    if (bound && entry[11:0] != planned[11:0])
-      error($sformatf("%s: bank %0d of %03h holds up %06b down %06b for epoch %0d, the firmware planned up %06b down %06b",
-                      packet.describe(), bank, node, entry[11:6], entry[5:0], stamp,
-                      planned[11:6], planned[5:0]));
+               ejections_of[packet.id], from, phase, text, always_up, sometimes_up, kind.name());
     if (kind == LostPathLive)
-      error($sformatf("%s: ejected at %03h for a lost path while port mask %06b of its bank %0d (epoch %0d) was live",
-                      packet.describe(), node, always_live, bank, stamp));
+      error($sformatf("%s: ejected at %03h for a lost path while its bank had a legal port live",
+                      packet.describe(), node));
   endfunction
 
   // A user whose store is full drops the ejected packet, which is kept here by its cause
