@@ -210,15 +210,17 @@ mailbox, lost to a fault, discarded for a dead destination or dropped. Drops
 are reported and do not fail the test.
 
 Every lost-path ejection, in this test and in all others, is checked against
-the router's state as the testbench sees it from the pins. The scoreboard keeps the table entries each
-router took over APB, bank by bank, and the contents of a bank when it was
-armed. It samples ``link_up`` at every router pin and takes a port as able to
-send from 49 cycles after its ``link_up`` rose until it fell. The head's
-epoch stamp names the bank it used (the bank it was bound to, or the current
-bank for a recovery). It is an error when that bank's entry has a legal port
-that could send during the head's whole stay at the router, and when the entry
-differs from the firmware's tables of that epoch. With ``+lost_trace=1`` every
-record is printed.
+the router's state as the testbench sees it from the pins. The scoreboard keeps
+the table entries each router took over APB, bank by bank, and the contents of
+a bank when it was armed. It samples ``link_up`` at every router pin and takes
+a port as able to send from 49 cycles after its ``link_up`` rose until it fell.
+An escape or control head used the bank of its header epoch, to which it was
+bound. A recovery used the current bank, but an ejected head keeps the epoch it
+arrived with, so every bank that was current during the stay is tried. It is an
+error when each bank tried has a legal port in its entry that could send during
+the head's whole stay at the router, and when an entry differs from the
+firmware's tables of that epoch. With ``+lost_trace=1`` every record is
+printed.
 
 For example, in ``reinject_load`` an adaptive packet for (2, 1) reaches (1, 1)
 after the X+ link of (1, 1) has failed. X+ is its only minimal port, so
@@ -261,14 +263,14 @@ times are wall-clock times in the simulator on a shared eight-core machine.
      - 129 (96, 14)
      - 52
      - 0
-     - 108 s
+     - 47 s
    * - ``reinject_load_3d`` (4x4x4)
      - 2,069
      - 55
      - 304 (244, 28)
      - 64
      - 93, all lost path
-     - 607 s
+     - 488 s
    * - ``reinject_load_3d``, large store
      - 2,104
      - 55

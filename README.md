@@ -213,18 +213,18 @@ Tests that fail:
   port (five router and destination pairs). Its user sends it again from the
   same router, where the same thing happens, so one packet was ejected up to 30
   times in the run with 2,104 ejections. The scoreboard now checks every
-  lost-path ejection against the entry its bank was loaded with and the router's
-  link pins, and in every case the entry's legal ports were down for the whole
-  stay. The count follows from how long the old tables stay current, at about a
-  quarter of an ejection per cycle in both sizes. On 4x4x1 (`reinject_load`) the
-  firmware reads the fault reports at once and starts the change 1,500 cycles
-  (the test's settle time) after the second one, so ejections run from cycle 832
-  to 3,067 (550 ejections, fullest store 52). On 4x4x4 the firmware node is
-  still reading the 384 bring-up reports when the links fail, and the change
-  takes 1,281 cycles instead of 344, so ejections run from cycle 1,362 to 9,164
-  (2,104 ejections). The escape timeouts grow with the change in the same way
-  (18 against 55). Details are in "Kolwezi-RTR verification", section
-  "Reinjection under load".
+  lost-path ejection against the table entries the router was loaded with and
+  its link pins, and in every case the legal ports of the old entry were down
+  for the whole stay. The count follows from how long the old tables stay
+  current, at about a quarter of an ejection per cycle in both sizes. On 4x4x1
+  (`reinject_load`) the firmware reads the fault reports at once and starts the
+  change 1,500 cycles (the test's settle time) after the second one, so
+  ejections run from cycle 832 to 3,067 (550 ejections, fullest store 52). On
+  4x4x4 the firmware node is still reading the 384 bring-up reports when the
+  links fail, and the change takes 1,281 cycles instead of 344, so ejections run
+  from cycle 1,362 to 9,164 (2,104 ejections). The escape timeouts grow with the
+  change in the same way (18 against 55). Details are in "Kolwezi-RTR
+  verification", section "Reinjection under load".
 
 Missed targets and checks not run in full:
 
