@@ -48,6 +48,17 @@ typedef struct {
   int unsigned upto;
 } kz_tb_span;
 
+// What a lost-path ejection met at its router, by the tables written there and the link pins
+typedef enum int {
+  LostUnbound,
+  LostNoEntry,
+  LostLinksDown,
+  LostLinksChanged,
+  LostPathLive
+} kz_tb_lost_e;
+
+localparam int NumLost = 5;
+
 // Sees every head on a link before the scoreboard checks it; packet is null when unknown
 virtual class kz_tb_hop_observer;
   pure virtual function void on_hop(int node, int link_end, kz_pkg::kz_flit_t flit,
@@ -92,9 +103,32 @@ class kz_tb_scoreboard;
   int          bank_epoch[int][2];
   kz_tb_span   spans[int][$];
 
-  // Ejected packets go back to the user at the ejecting node, who sends them again
+  // Ejected packets go back to the user at the ejecting node, who sends them again. A user
+  // whose store is full drops the packet, and the drop is kept here by its ejection cause.
   kz_tb_ingress ingress[];
   bit          reinject_ejected = 1;
+  int unsigned user_drops[3];
+  int unsigned dropped;
+  kz_pkg::eject_cause_e dropped_ids[int unsigned];
+
+  // Table entries as written over APB, by node, bank and index, and as armed, by node and epoch
+  int          table_index[int];
+  int          table_bank[int];
+  bit [17:0]   table_written[int][int][int];
+  bit [17:0]   armed_entries[int][int][int];
+  int          armed_bank[int][int];
+
+  // link_up at each router pin (reset counts as down), as cycles it rose and fell
+  bit          pin_up[kz_tb_pkg::MaxEnds];
+  int unsigned pin_rises[kz_tb_pkg::MaxEnds][$];
+  int unsigned pin_falls[kz_tb_pkg::MaxEnds][$];
+
+  // Lost-path ejections by what the router had, and how often one packet was ejected
+  int unsigned lost_kinds[NumLost];
+  int unsigned lost_recovered;
+  int unsigned lost_reinjected;
+  int unsigned ejections_of[int unsigned];
+  bit          lost_trace;
 
   kz_tb_hop_observer observer;
   bit          finished_ids[int unsigned];
@@ -281,6 +315,12 @@ class kz_tb_scoreboard;
         bank_state[node][bank] = kz_pkg::BankLoaded;
         bank_epoch[node][bank] = epoch;
         open_span(node, SpanLive, epoch, cycle);
+        if (armed_entries.exists(node) && armed_entries[node].exists(epoch))
+          armed_entries[node][epoch].delete();
+        armed_bank[node][epoch] = bank;
+        if (table_written.exists(node) && table_written[node].exists(bank))
+          foreach (table_written[node][bank][index])
+            armed_entries[node][epoch][index] = table_written[node][bank][index];
       end
       2'(kz_pkg::BankCmdCommit): begin
         int loaded = -1;
@@ -309,6 +349,7 @@ class kz_tb_scoreboard;
   endfunction
 
   function void banks_reset(int node, int unsigned cycle);
+    forget_tables(node);
     if (!bank_state.exists(node)) return;
     foreach (bank_state[node][bank]) begin
       if (bank_state[node][bank] != kz_pkg::BankFree) begin
@@ -348,6 +389,147 @@ class kz_tb_scoreboard;
 
   function int unsigned stay_start(kz_tb_packet packet);
     return packet.by_link ? packet.arrive_cycle : packet.inject_cycle;
+  endfunction
+
+  // Table entries as the router took them over APB. A reset leaves the banks unknown.
+  function void on_table_write(int node, bit [11:0] addr, bit [31:0] data);
+    if (!table_index.exists(node)) begin
+      table_index[node] = 0;
+      table_bank[node] = 0;
+    end
+    if (addr == kz_pkg::RegTableAddr) begin
+      table_index[node] = int'(data[11:0]);
+      table_bank[node] = int'(data[16]);
+      return;
+    end
+    table_written[node][table_bank[node]][table_index[node]] = data[17:0];
+    table_index[node] = (table_index[node] + 1) % 4096;
+  endfunction
+
+  function void forget_tables(int node);
+    table_index.delete(node);
+    table_bank.delete(node);
+    table_written.delete(node);
+    armed_entries.delete(node);
+    armed_bank.delete(node);
+  endfunction
+
+  // link_up at every router pin, once per cycle
+  function void sample_pins(int unsigned cycle);
+    foreach (node_of[i]) begin
+      bit running = kz_tb_pkg::node_vif[i].rst_n === 1'b1;
+      for (int port = 1; port <= kz_pkg::NumNetPorts; port++) begin
+        int link_end = end_of(i, port);
+        bit up = running && kz_tb_pkg::net_vif.link_up[link_end] === 1'b1;
+        if (up == pin_up[link_end]) continue;
+        pin_up[link_end] = up;
+        if (up) pin_rises[link_end].push_back(cycle);
+        else pin_falls[link_end].push_back(cycle);
+      end
+    end
+  endfunction
+
+  // Ports that could send in every cycle from..upto (every = 1) or in some cycle of it. A port
+  // sends from the hold and settle time after its link_up rose until the cycle it falls. The
+  // window is widened by a cycle each way, because the pins are sampled between edges.
+  function bit [5:0] ports_live(int index, int unsigned from, int unsigned upto, bit every);
+    int unsigned delay = kz_pkg::KzDefaultCfg.LinkHoldCycles + kz_pkg::KzDefaultCfg.LinkSettleCycles + 1;
+    bit [5:0] mask = '0;
+    for (int port = 1; port <= kz_pkg::NumNetPorts; port++) begin
+      int link_end = end_of(index, port);
+      foreach (pin_rises[link_end][k]) begin
+        int unsigned live_from = pin_rises[link_end][k] + delay;
+        int unsigned live_upto = k < pin_falls[link_end].size() ? pin_falls[link_end][k] : Open;
+        if (every ? (live_from + 1 <= from && live_upto > upto + 1)
+                  : (live_from <= upto + 1 && live_upto + 1 >= from))
+          mask[port-1] = 1;
+      end
+    end
+    return mask;
+  endfunction
+
+  // A committed bank at the router in every cycle from..upto, by the accepted bank commands
+  function bit committed_throughout(int node, int unsigned from, int unsigned upto);
+    int unsigned reach = from;
+    bit moved = 1;
+    if (!spans.exists(node)) return 1;
+    while (moved && reach <= upto) begin
+      moved = 0;
+      foreach (spans[node][k])
+        if (spans[node][k].kind == SpanCommitted && spans[node][k].from <= reach &&
+            (spans[node][k].upto == Open || spans[node][k].upto > reach)) begin
+          reach = spans[node][k].upto == Open ? upto + 1 : spans[node][k].upto;
+          moved = 1;
+        end
+    end
+    return reach > upto;
+  endfunction
+
+  // A lost-path ejection against the entries its bank was armed with and the links the router
+  // saw. An escape or control head used the bank of its header epoch. An ejected header keeps
+  // the epoch it arrived with, so for a recovery every bank current during the stay is tried,
+  // and the router only missed a path when each of them had a legal port live throughout.
+  function void record_lost_path(int node, kz_tb_packet packet, kz_pkg::kz_header_t header,
+                                 int unsigned cycle);
+    int index = index_of[node];
+    int unsigned from = stay_start(packet);
+    bit recovered = packet.in_lane == int'(kz_pkg::LaneAdaptive);
+    bit phase = !recovered && packet.phase;
+    bit [5:0] built = 6'(model.built_ports(node));
+    bit [5:0] always_up = ports_live(index, from, cycle, 1'b1);
+    bit [5:0] sometimes_up = ports_live(index, from, cycle, 1'b0);
+    int epochs[$];
+    string text = "";
+    kz_tb_lost_e kind = LostPathLive;
+
+    if (!recovered && armed_entries.exists(node) && armed_entries[node].exists(int'(header.epoch)) &&
+        live_at(node, int'(header.epoch), from))
+      epochs.push_back(int'(header.epoch));
+    if (recovered && armed_entries.exists(node) && committed_throughout(node, from, cycle))
+      foreach (armed_entries[node][e]) if (span_met(node, SpanCommitted, e, from, cycle)) epochs.push_back(e);
+    if (epochs.size() == 0) kind = LostUnbound;
+
+    foreach (epochs[k]) begin
+      int e = epochs[k];
+      bit [17:0] entry = armed_entries[node][e].exists(packet.dest) ? armed_entries[node][e][packet.dest] : '0;
+      bit [17:0] planned = epoch_tables.exists(e) ? epoch_tables[e].entry(node, packet.dest) : entry;
+      bit [5:0] legal = phase ? entry[5:0] : entry[11:6] | entry[5:0];
+      kz_tb_lost_e bank_kind;
+      if ((legal & built) == '0) bank_kind = LostNoEntry;
+      else if ((legal & always_up) != '0) bank_kind = LostPathLive;
+      else if ((legal & sometimes_up) != '0) bank_kind = LostLinksChanged;
+      else bank_kind = LostLinksDown;
+      if (bank_kind < kind) kind = bank_kind;
+      text = {text, $sformatf(", epoch %0d bank %0d up %06b down %06b", e, armed_bank[node][e],
+                              entry[11:6], entry[5:0])};
+      if (entry[11:0] != planned[11:0])
+        error($sformatf("%s: bank %0d of %03h holds up %06b down %06b for epoch %0d, the firmware planned up %06b down %06b",
+                        packet.describe(), armed_bank[node][e], node, entry[11:6], entry[5:0], e,
+                        planned[11:6], planned[5:0]));
+    end
+
+    lost_kinds[kind]++;
+    if (recovered) lost_recovered++;
+    if (packet.reinject) lost_reinjected++;
+    ejections_of[packet.id] = ejections_of.exists(packet.id) ? ejections_of[packet.id] + 1 : 1;
+
+    if (lost_trace || kind == LostPathLive)
+      $display("lost path: cycle %0d node %03h packet %0d dest %03h lane %0d%s ejection %0d, stay from %0d, phase %0b%s, live throughout %06b, live at times %06b: %s",
+               cycle, node, packet.id, packet.dest, packet.in_lane, recovered ? " recovered" : "",
+               ejections_of[packet.id], from, phase, text, always_up, sometimes_up, kind.name());
+    if (kind == LostPathLive)
+      error($sformatf("%s: ejected at %03h for a lost path while its bank had a legal port live",
+                      packet.describe(), node));
+  endfunction
+
+  // A user whose store is full drops the ejected packet, which is kept here by its cause
+  function void drop_by_user(int index, kz_tb_packet packet, kz_pkg::eject_cause_e cause);
+    user_drops[int'(cause)]++;
+    dropped++;
+    dropped_ids[packet.id] = cause;
+    ingress[index].dropped++;
+    packet.state = PacketLost;
+    packets.delete(packet.id);
   endfunction
 
   // Control messages
@@ -1171,6 +1353,8 @@ class kz_tb_scoreboard;
         error($sformatf("egress %03h: packet %0d delivered again", node, id));
       else if (lost_ids.exists(id))
         error($sformatf("egress %03h: packet %0d delivered after it was lost", node, id));
+      else if (dropped_ids.exists(id))
+        error($sformatf("egress %03h: packet %0d delivered after the user dropped it", node, id));
       else error($sformatf("egress %03h: unknown packet %0d", node, id));
       return;
     end
@@ -1244,6 +1428,7 @@ class kz_tb_scoreboard;
         error($sformatf("%s: ejected with TUSER reinject %0b cause %0d, header cause %0d",
                         packet.describe(), users[0].reinject, users[0].cause,
                         header.eject_cause));
+      record_lost_path(node, packet, header, cycle);
       packet.state = PacketEjected;
       ejected++;
       lost_paths++;
@@ -1260,6 +1445,10 @@ class kz_tb_scoreboard;
 
     // The user keeps an ejected packet and sends it again from this node, with its own source
     if (!at_dest && reinject_ejected && ingress.size() > 0) begin
+      if (ingress[index].full()) begin
+        drop_by_user(index, packet, users[0].cause);
+        return;
+      end
       packet.state = PacketQueued;
       packet.reinject = 1;
       packet.hops = 0;
@@ -1343,6 +1532,7 @@ class kz_tb_scoreboard;
         if (!legal)
           error($sformatf("%s: ejected into the mailbox of %03h for a lost path, the model has%s",
                           packet.describe(), node, set_text(eject_set(node, packet))));
+        if (!by_rule && !packet.neighbour) record_lost_path(node, packet, header, cycle);
         lost_paths++;
         ejections_at[node]++;
         control_ejections_at[node] = control_ejections_at.exists(node) ?
@@ -1561,6 +1751,22 @@ class kz_tb_scoreboard;
     if (controls_sent + reports > 0)
       $display("scoreboard: control messages sent %0d, fault reports %0d, mailbox pops %0d, lost-path ejections %0d, timeouts %0d",
                controls_sent, reports, mailbox_delivered, lost_paths, timeouts);
+    if (lost_paths > 0) begin
+      int unsigned again = 0, most = 0;
+      foreach (ejections_of[id]) begin
+        if (ejections_of[id] > 1) again++;
+        if (ejections_of[id] > most) most = ejections_of[id];
+      end
+      $display("scoreboard: lost paths: unbound %0d, no table port %0d, table ports down %0d, table ports up for part of the stay %0d, a table port live %0d",
+               lost_kinds[LostUnbound], lost_kinds[LostNoEntry], lost_kinds[LostLinksDown],
+               lost_kinds[LostLinksChanged], lost_kinds[LostPathLive]);
+      $display("scoreboard: lost paths: %0d recoveries, %0d escape or control heads, %0d of reinjected packets, %0d packets ejected, %0d of them more than once, at most %0d times",
+               lost_recovered, lost_paths - lost_recovered, lost_reinjected,
+               ejections_of.size(), again, most);
+    end
+    if (dropped > 0)
+      $display("scoreboard: dropped by the user with a full store %0d: lost path %0d, timeout %0d",
+               dropped, user_drops[int'(kz_pkg::EjectLostPath)], user_drops[int'(kz_pkg::EjectTimeout)]);
     if (trips + truncations + drains + reset_losses + dead_losses + exposures > 0)
       $display("scoreboard: faults: trips %0d truncated %0d drained %0d (hidden heads %0d, over a return %0d) exposed %0d (escape %0d) lost to resets %0d to dead nodes %0d cut %0d mailbox %0d",
                trips, truncations, drains, hidden_drains, drains_over_return, exposures,
