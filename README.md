@@ -295,7 +295,7 @@ Defects and weaknesses:
   rule the user must follow instead (accept egress regardless of ingress, size
   the store for the longest time reinjection can be blocked, drop and count
   when it is full). In the network test `reinject_load` the store of one node
-  reached 41 packets.
+  reached 52 packets.
 - Routers send a fault report for every link that comes up at bring-up, so on
   4x4x4 the firmware node reads about 380 reports before it handles the first
   fault, and the first change takes over 4,700 cycles to its last commit
