@@ -495,6 +495,49 @@ module kz_ll_rx
     nak_req_o.valid |-> seq_distance(nak_req_o.first, rx_top_q) >=
                         seq_t'(nak_req_o.count_minus_one) + 1'b1);
   // verilog_format: on
+
+  // Payload kept for each number, and the credits seen and paid since the last link reset
+  payload_t    kept_q[SeqSpace];
+  seq_t        passed_seq_q;
+  int unsigned seen_total_q[NumLanes];
+  int unsigned paid_total_q[NumLanes];
+
+  always_ff @(posedge clk_i) begin
+    if (kept) begin
+      kept_q[seq] <= flit_i.payload;
+    end
+    if (pass) begin
+      passed_seq_q <= rx_deliver_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_total_q <= '{default: 0};
+      paid_total_q <= '{default: 0};
+    end else if (link_reset_i) begin
+      seen_total_q <= '{default: 0};
+      paid_total_q <= '{default: 0};
+    end else begin
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (good) begin
+          seen_total_q[lane] <= seen_total_q[lane] + int'(credit_step[lane]);
+        end
+        paid_total_q[lane] <= paid_total_q[lane] + int'(credit_pulse[lane]);
+      end
+    end
+  end
+
+  // verilog_format: off
+  a_pass_in_place : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    router_valid_q |-> router_payload_q == kept_q[passed_seq_q]);
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_credit_check
+    a_credits_conserved : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      paid_total_q[lane] + int'(owed_q[lane]) == seen_total_q[lane]);
+    a_owed_paid : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      owed_q[lane] != '0 && link_up_i && !link_reset_i |=> router_credit_q[lane]);
+  end
+  // verilog_format: on
 `endif
 
 endmodule

@@ -512,6 +512,52 @@ module kz_ll_tx
   a_idle_seq_next :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !body_q.data |-> body_q.seq == tx_send_q);
+
+  // Window and payloads as the partner and the router see them
+  payload_t written_q[SeqSpace];
+  seq_t     sent_top_q;
+  logic     sending;
+
+  assign sending = flit_take_i && body_q.data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_top_q <= '0;
+    end else if (link_reset_i) begin
+      sent_top_q <= '0;
+    end else if (sending && body_q.seq == sent_top_q) begin
+      sent_top_q <= sent_top_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (router_write) begin
+      written_q[tx_next_q] <= router_payload;
+    end
+  end
+
+  a_ack_from_partner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !link_reset_i |=> tx_ack_q == $past(resume ? resume_seq_i : peer_i.valid ? peer_i.ack : tx_ack_q));
+  a_next_from_router :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !link_reset_i |=> tx_next_q == $past(tx_next_q) + seq_t'($past(router_write)));
+  a_load_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (load_pick || bypass) && !link_reset_i && !resume |->
+      seq_distance(tx_ack_q, body_d.seq) < seq_distance(tx_ack_q, tx_next_d));
+  a_sent_payload :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sending |-> body_q.payload == written_q[body_q.seq]);
+  a_sent_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sending |-> seq_distance(body_q.seq, sent_top_q) < seq_t'(Window));
+  a_counts_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !link_reset_i && link_up_i |=>
+      credit_q.adaptive == $past(credit_q.adaptive) + $past(router_credit_i.credit[LaneAdaptive]) &&
+      credit_q.escape == $past(credit_q.escape) + $past(router_credit_i.credit[LaneEscape]) &&
+      credit_q.control == $past(credit_q.control) + $past(router_credit_i.credit[LaneControl]));
 `endif
 
 endmodule
