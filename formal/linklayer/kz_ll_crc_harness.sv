@@ -2,23 +2,24 @@
 module kz_ll_crc_harness
   import kz_ll_pkg::*;
 (
-  input logic [CheckedBits-1:0] data_i,
-  input logic [            7:0] first_i,
-  input logic [            7:0] second_i,
-  input logic [            7:0] third_i,
-  input logic [            1:0] weight_i
+  input logic [7:0] first_i,
+  input logic [7:0] second_i,
+  input logic [7:0] third_i,
+  input logic [1:0] weight_i
 );
 
-  // Flit as sent
+  // The check is affine in the flit, so an error pattern passes on every flit
+  // or on none. We send the all-zero data, which keeps the solver off 168 free
+  // bits that cancel anyway.
   logic [CrcWidth-1:0]      sent_crc;
   logic [LinkFlitWidth-1:0] sent;
 
   kz_ll_crc u_send (
-    .data_i(data_i),
+    .data_i('0),
     .crc_o (sent_crc)
   );
 
-  assign sent = {sent_crc, data_i};
+  assign sent = {sent_crc, CheckedBits'(0)};
 
   // Error pattern of one, two or three distinct bits
   logic [LinkFlitWidth-1:0] error;
@@ -43,9 +44,6 @@ module kz_ll_crc_harness
             32'(third_i) < LinkFlitWidth);
     assume (weight_i < 2'd2 || first_i != second_i);
     assume (weight_i < 2'd3 || (first_i != third_i && second_i != third_i));
-  end
-
-  always_comb begin
     a_error_caught : assert (received_crc != received[LinkFlitWidth-1:CheckedBits]);
   end
 

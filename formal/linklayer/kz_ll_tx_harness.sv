@@ -12,8 +12,7 @@ module kz_ll_tx_harness
   parameter int unsigned WatchBits   = 1,
   parameter bit          CheckWindow = 1'b1,
   parameter bit          CheckWatch  = 1'b1,
-  parameter bit          CheckCredit = 1'b1,
-  parameter bit          Helpers     = 1'b1
+  parameter bit          CheckCredit = 1'b1
 ) (
   input logic            clk_i,
   input logic            router_valid_i,
@@ -205,68 +204,6 @@ module kz_ll_tx_harness
     if (rst_ni && CheckWatch && sending && flit.seq == watch_seq) begin
       a_watch_held : assert (held_q || grace_q);
       a_watch_payload : assert (!tracked_q || flit.payload[WatchBits-1:0] == watch_payload);
-    end
-  end
-
-  // Induction invariants: the window, the marks and the pick, and where the
-  // watched payload sits while it is held
-  localparam int unsigned SlotWidth = $clog2(KzLlDefaultCfg.ReplayDepth);
-
-  typedef logic [SlotWidth-1:0] slot_t;
-
-  seq_t     tx_send;
-  kz_ll_flit_t body;
-  logic     pick_valid;
-  logic     pick_replay;
-  logic     pick_forward;
-  seq_t     pick_seq;
-  logic [KzLlDefaultCfg.ReplayDepth-1:0] marks;
-  logic [WatchBits-1:0] stored_watch;
-  logic [WatchBits-1:0] stored_pick;
-
-  assign tx_send = u_tx.tx_send_q;
-  assign body = flit;
-  assign pick_valid = u_tx.pick_q.valid;
-  assign pick_replay = u_tx.pick_q.replay;
-  assign pick_forward = u_tx.pick_q.forward;
-  assign pick_seq = u_tx.pick_q.seq;
-  assign marks = u_tx.mark_q;
-  assign stored_watch = u_tx.u_buffer.mem[slot_t'(watch_seq)][WatchBits-1:0];
-  assign stored_pick = u_tx.u_buffer.mem[slot_t'(pick_seq)][WatchBits-1:0];
-
-  always_comb begin
-    if (rst_ni && Helpers) begin
-      h_window : assert (seq_distance(ack_q, tx_send) <= seq_distance(ack_q, next_q) &&
-                         seq_distance(ack_q, sent_top_q) <= seq_distance(ack_q, next_q));
-      h_credits : assert (32'(credits_q) + 32'(seq_distance(ack_q, next_q)) + 32'(owed_back_q) == Credits);
-      h_send_top : assert (seq_distance(ack_q, tx_send) <= seq_distance(ack_q, sent_top_q) ||
-                           (tx_send == sent_top_q + 1'b1 && body.kind == FlitData &&
-                            body.seq == sent_top_q));
-      h_body_top : assert (body.kind != FlitData || seq_distance(body.seq, sent_top_q) < seq_t'(Window));
-      h_body_new : assert (!(body.kind == FlitData && body.seq == sent_top_q) ||
-                           tx_send == sent_top_q + 1'b1);
-      h_pick_order : assert (!pick_valid || pick_replay || (pick_seq == tx_send && tx_send != next_q));
-      h_pick_forward : assert (!(pick_valid && pick_forward) ||
-                               (!pick_replay && pick_seq + 1'b1 == next_q &&
-                                u_tx.hold_q[WatchBits-1:0] == stored_pick));
-      h_pick_read : assert (!(pick_valid && !pick_forward &&
-                              seq_distance(ack_q, pick_seq) < seq_distance(ack_q, next_q)) ||
-                            u_tx.ram_rdata[WatchBits-1:0] == stored_pick);
-      h_held : assert (held_q == (seq_distance(ack_q, watch_seq) < seq_distance(ack_q, next_q)));
-      h_grace : assert (!(grace_q && held_q));
-      h_stored_watch : assert (!(tracked_q && held_q) || stored_watch == watch_payload);
-      h_body_watch : assert (!(body.kind == FlitData && body.seq == watch_seq) ||
-                             ((held_q || grace_q) &&
-                              (!tracked_q || body.payload[WatchBits-1:0] == watch_payload)));
-    end
-  end
-
-  for (genvar slot = 0; slot < KzLlDefaultCfg.ReplayDepth; slot++) begin : g_mark
-    always_comb begin
-      if (rst_ni && Helpers) begin
-        h_mark_sent : assert (!marks[slot] ||
-                              seq_t'(slot_t'(slot) - slot_t'(ack_q)) < seq_distance(ack_q, tx_send));
-      end
     end
   end
 

@@ -6,7 +6,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -f kz_link.f kz_ll_tx_harness.sv --top kz_ll_tx_harness -G CheckWindow=0 -G CheckWatch=0 -G Helpers=0
+read_slang -D SYNTHESIS -D FORMAL -f kz_link.f kz_ll_tx_harness.sv --top kz_ll_tx_harness -G CheckWindow=0 -G CheckWatch=0
 prep -top kz_ll_tx_harness
 
 [files]

@@ -7,7 +7,7 @@ depth 24
 abc bmc3
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -f kz_link.f kz_ll_tx_harness.sv --top kz_ll_tx_harness -G CheckCredit=0 -G Helpers=0
+read_slang -D SYNTHESIS -D FORMAL -f kz_link.f kz_ll_tx_harness.sv --top kz_ll_tx_harness -G CheckCredit=0
 prep -top kz_ll_tx_harness
 
 [files]
