@@ -189,6 +189,74 @@ the router's.
      - a model of the order and hold rules (duplicates, missing ranges, NAK
        requests and repeats, delivery order, sequence wrap)
 
+Formal proofs
+-------------
+
+The transmitter, the receiver and the CRC also have proofs of their own in
+``formal/linklayer``, which ``make formal`` runs with the router's. Each job
+wraps one unit in a harness that drives it at its ports, and the first line of
+its ``.sby`` file states whether it is a full proof or a bounded one. Each
+job takes less than three minutes on the shared CI machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 62 20
+
+   * - Job
+     - Property
+     - Mode
+   * - ``tx_replay``
+     - ``tx_ack`` and ``tx_next`` move only with the partner's acks and the
+       router's writes, the buffer holds at most 27 flits, new flits go out
+       in number order, and a watched flit goes out only while it is held and
+       always with its own payload
+     - bounded, 24 cycles
+   * - ``tx_counts``
+     - the credit counts in every link flit are the router pulses taken while
+       ``link_up`` is high since the last link reset
+     - proof
+   * - ``rx_order``
+     - the n-th flit passed to the router since the last link reset is flit n
+       of the source, intact, and never one the source has not sent
+     - bounded, 20 cycles
+   * - ``rx_credit``
+     - every credit pulse to the router was carried by a good link flit, and
+       every one owed goes out in the next cycle in which ``link_up`` is high
+     - proof (2-induction)
+   * - ``crc_distance``
+     - no error of one to three bits in a link flit leaves its CRC matching
+     - proof
+
+The transmitter's partner is abstract. Its acks and a resume number lie
+between ``tx_ack`` and one past the highest number sent, its NAKs are free,
+and the replay timeout and limit are free in every cycle, so the timer can
+expire at any time. The router writes only with one of 27 credits, which come
+back once the flits they paid for are acknowledged. The receiver's source
+numbers its flits in order, holds at most 27 that its router has not been given,
+and sends any number between its last ack and its next number, which covers
+losses, replays and duplicates. A retrain is ``active`` low with the state
+kept, and ``link_up`` that has fallen rises again only after a link reset.
+
+Order and payload are followed through one watched flit, a free constant
+sequence number and payload bit. Note that a flit can go out once more after
+its ack has arrived, when it was already in the flit register or was loaded
+in the same cycle. The partner drops it as a duplicate, and the proof allows
+exactly that one take.
+
+The sequence numbers wrap after 64 flits, which the bounded jobs do not reach.
+The order and replay properties did not converge as full proofs with the
+buffers at their fixed 32 slots, so they are bounded, and ``link_seq_wrap``
+and the random tests cover the wrap in simulation. The CRC proof sends
+all-zero data, because the check is affine and an error pattern passes on
+every flit or on none.
+
+Every proven property also runs in simulation as a concurrent assertion in the
+unit's assertion section. These are ``a_ack_from_partner``,
+``a_next_from_router``, ``a_load_held``, ``a_sent_payload``, ``a_sent_in_order``
+and ``a_counts_taken`` in ``kz_ll_tx``, and ``a_pass_in_place``,
+``a_credits_conserved`` and ``a_owed_paid`` in ``kz_ll_rx``, next to the
+existing ``a_occupancy_bounded`` and ``a_pass_once``.
+
 Cover points for later
 ----------------------
 
