@@ -244,6 +244,9 @@ cycle in which it is valid, counted as in the pipeline table.
      - ``kz_reconfig_ctrl`` to lookup, input ports (``bank_i``), ingress,
        mailbox, registers
      - registered, new values from the cycle after a bank command
+   * - ``kz_bank_t`` (``bank_next``)
+     - ``kz_reconfig_ctrl`` to input ports (``bank_next_i``)
+     - combinational from registers, the bank states of the next cycle
    * - ``change``
      - ``kz_reconfig_ctrl`` to allocator and ingress (``epoch_change_i``)
      - registered, changes together with the bank states
@@ -380,14 +383,19 @@ that pauses mid-packet holds nothing outside its own node.
 Binding
 ~~~~~~~
 
-An escape or control head written in cycle *t* is registered in
-``binding_q`` with its lane, record and epoch, except a neighbour message from
-port 0. In cycle *t*\ +1 its epoch is compared with the registered bank states
-(``bank_i``). A live bank with that epoch binds the head (the current one,
-should two match), and ``bound`` and ``bank`` are written into the record. A
-head that matches nothing is stored unbound. When the head is already in the
-route-compute register, the binding is taken from the compare directly. Adaptive
-heads are not bound at arrival.
+An escape or control head written in cycle *t* is bound by the bank states of
+cycle *t*\ +1, except a neighbour message from port 0. A live bank with its
+epoch binds the head (the current one, should two match), and ``bound`` and
+``bank`` are written into the record in cycle *t*\ +1. A head that matches
+nothing is stored unbound. When the head is already in the route-compute
+register, the binding is taken from ``binding_q`` directly. Adaptive heads are
+not bound at arrival.
+
+The compare is made in cycle *t*, against the state the controller will show in
+cycle *t*\ +1 (``bank_next_i``), and its result is registered in ``binding_q``
+with the lane and record. A compare made in cycle *t*\ +1 would sit in front of the
+lookup arbitration and the route-compute register, which is the longest path
+of that cycle.
 
 Route compute
 ~~~~~~~~~~~~~

@@ -30,6 +30,7 @@ module kz_input_port
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                              region_i,
   input  kz_bank_t           [NumBanks-1:0] bank_i,
+  input  kz_bank_t           [NumBanks-1:0] bank_next_i,
   input  net_mask_t                         link_live_i,
   output kz_lookup_req_t                    lookup_req_o,
   input  logic                              lookup_gnt_i,
@@ -129,7 +130,8 @@ module kz_input_port
     logic   valid;
     lane_e  lane;
     index_t packet;
-    epoch_t epoch;
+    logic   bound;
+    logic   bank;
   } binding_t;
 
   // Lane signals
@@ -192,10 +194,15 @@ module kz_input_port
     assign lane_write[l] = flit_in && (flit_i.lane == lane_e'(l));
   end
 
-  // Binding, from the registered header and bank state. Two live banks never
-  // share an epoch, and should they, the current one is taken.
+  // Binding. A head is bound by the bank state of the cycle after its write, so
+  // we compare its epoch at the write with the controller's next state and
+  // register the result, which keeps the bank state off the route-compute
+  // paths. Two live banks never share an epoch, and should they, the current
+  // one is taken.
   binding_t                binding_q;
-  logic     [NumBanks-1:0] bank_match;
+  logic     [NumBanks-1:0] next_match;
+  logic                    next_bound;
+  logic                    next_bank;
   logic                    bind_bound;
   logic                    bind_bank;
   logic     [NumBanks-1:0] bank_current;
@@ -203,12 +210,11 @@ module kz_input_port
   logic                    current_bank;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
-    assign bank_match[b] = (bank_i[b].state != BankFree) && (bank_i[b].epoch == binding_q.epoch);
     assign bank_current[b] = bank_i[b].state == BankCurrent;
   end
 
-  assign bind_bound = binding_q.valid && (|bank_match);
-  assign bind_bank = binding_q.valid && bank_match[1] && (!bank_match[0] || bank_current[1]);
+  assign bind_bound = binding_q.valid && binding_q.bound;
+  assign bind_bank = binding_q.valid && binding_q.bank;
   assign current_valid = |bank_current;
   assign current_bank = bank_current[1];
 
@@ -433,6 +439,14 @@ module kz_input_port
 
   assign new_head = |head_accept;
   assign new_header = kz_header_t'(flit_i.data[HeaderWidth-1:0]);
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_next_bank
+    assign next_match[b] = (bank_next_i[b].state != BankFree) &&
+        (bank_next_i[b].epoch == new_header.epoch);
+  end
+
+  assign next_bound = |next_match;
+  assign next_bank = next_match[1] && (!next_match[0] || bank_next_i[1].state == BankCurrent);
   assign new_order = '{lane: flit_i.lane, packet: new_packet};
   assign candidate_free = !candidate_q.valid || candidate_done;
   assign load_from_reroute = candidate_free && reroute_any;
@@ -548,7 +562,8 @@ module kz_input_port
           valid: new_head && bindable,
           lane: flit_i.lane,
           packet: new_packet,
-          epoch: new_header.epoch
+          bound: next_bound,
+          bank: next_bank
       };
       reroute_q <= (reroute_q & ~(load_from_reroute ? reroute_pick : '0)) | reroute_i;
       if (recover_i[LaneAdaptive]) begin
@@ -792,6 +807,8 @@ module kz_input_port
     (reroute_i & reroute_q) == '0);
   a_timeout_escape_only : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !timeout_i[LaneAdaptive]);
+  a_bank_next : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ##1 bank_i == $past(bank_next_i));
   a_no_timeout_granted : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (timeout_i & grant_i) == '0);
   a_release_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -20,6 +20,7 @@ module kz_reconfig_ctrl
   input  kz_cfg_req_t                                           cfg_req_i,
   output kz_cfg_rsp_t                                           cfg_rsp_o,
   output kz_bank_t    [        NumBanks-1:0]                    bank_o,
+  output kz_bank_t    [        NumBanks-1:0]                    bank_next_o,
   output logic                                                  region_o,
   output epoch_t                                                current_epoch_o,
   output kz_drain_status_t [NumBanks-1:0]                       drain_o,
@@ -319,13 +320,14 @@ module kz_reconfig_ctrl
 
   // Current bank view, registered from the next bank state
   kz_bank_t [NumBanks-1:0] bank_next;
+  logic bank_cmd;
   logic region_d;
   epoch_t current_epoch_d;
   logic change_d;
   logic change_q;
 
-  assign bank_next = (state_q == StIdle && cfg_req_i.valid && cfg_req_i.op == CfgBankCmd)
-      ? cmd_bank_d : bank_q;
+  assign bank_cmd = state_q == StIdle && cfg_req_i.valid && cfg_req_i.op == CfgBankCmd;
+  assign bank_next = bank_cmd ? cmd_bank_d : bank_q;
 
   always_comb begin
     region_d = 1'b0;
@@ -355,6 +357,7 @@ module kz_reconfig_ctrl
   // Outputs
   assign cfg_rsp_o = rsp_q;
   assign bank_o = bank_q;
+  assign bank_next_o = bank_next;
   assign region_o = region_q;
   assign current_epoch_o = current_epoch_q;
   assign ram_en_o = ram_en_q;

@@ -43,6 +43,7 @@ module kz_router
   kz_cfg_req_t cfg_req;
   kz_cfg_rsp_t cfg_rsp;
   kz_bank_t [NumBanks-1:0] bank;
+  kz_bank_t [NumBanks-1:0] bank_next;
   logic region;
   epoch_t current_epoch;
   kz_port_events_t [NumPorts-1:0] port_events;
@@ -145,6 +146,7 @@ module kz_router
     .drain_o        (drain_status),
     .change_o       (epoch_change),
     .bank_o         (bank),
+    .bank_next_o    (bank_next),
     .region_o       (region),
     .current_epoch_o(current_epoch),
     .ram_en_o       (cfg_ram_en),
@@ -251,6 +253,7 @@ module kz_router
       .node_cfg_i  (node_cfg),
       .region_i    (region),
       .bank_i      (bank),
+      .bank_next_i (bank_next),
       .link_live_i (tx_live[NumPorts-1:1]),
       .lookup_req_o(lookup_req[p]),
       .lookup_gnt_i(lookup_gnt[p]),

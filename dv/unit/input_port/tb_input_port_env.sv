@@ -132,6 +132,7 @@ module tb_input_port_env
   logic            [NumLanes-1:0] reroute;
   logic            [NumLanes-1:0] timeout;
   kz_bank_t        [NumBanks-1:0] bank;
+  kz_bank_t        [NumBanks-1:0] bank_next;
   net_mask_t                      link_live;
   kz_resident_delta_t             count;
   kz_flit_t                       xbar;
@@ -150,6 +151,7 @@ module tb_input_port_env
     .node_cfg_i  (node_cfg),
     .region_i    (region),
     .bank_i      (bank),
+    .bank_next_i (bank_next),
     .link_live_i (link_live),
     .lookup_req_o(lookup_req),
     .lookup_gnt_i(lookup_gnt),
@@ -1056,6 +1058,7 @@ module tb_input_port_env
         bank[b] = plan.value[b];
       end
     end
+    refresh_bank_next(cycle + 1);
     link_live = live_next;
     if (drop_request) begin
       drop_request = 1'b0;
@@ -1399,6 +1402,7 @@ module tb_input_port_env
     forced_routes.delete();
     reroute_set.delete();
     bank_plans.delete();
+    refresh_bank_next(cycle);
     pending_valid  = 1'b0;
     answer.valid   = 1'b0;
     recovery_valid = 1'b0;
@@ -1960,7 +1964,20 @@ module tb_input_port_env
     plan.value[0] = bank0;
     plan.value[1] = bank1;
     bank_plans.push_back(plan);
+    refresh_bank_next(cycle);
   endtask
+
+  // The controller's next state: what the planned changes make of the banks
+  // in the partner cycle numbered next. Test code runs after the partners have
+  // counted their cycle, so there the next one is already the current number.
+  function automatic void refresh_bank_next(input longint next);
+    bank_next = bank;
+    for (int unsigned k = 0; k < bank_plans.size() && bank_plans[k].at <= next; k++) begin
+      for (int unsigned b = 0; b < NumBanks; b++) begin
+        bank_next[b] = bank_plans[k].value[b];
+      end
+    end
+  endfunction
 
   task automatic grants_all(input bit on);
     for (int unsigned l = 0; l < NumLanes; l++) begin
@@ -2616,6 +2633,7 @@ module tb_input_port_env
     for (int unsigned b = 0; b < NumBanks; b++) begin
       bank[b] = '{state: BankFree, epoch: '0, region: 1'b0};
     end
+    refresh_bank_next(cycle);
     link_live = '1;
     live_next = '1;
     set_policy(100, 100, 100);
