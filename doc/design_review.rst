@@ -262,12 +262,17 @@ requirements and the changed documents.
        and an empty set is never handed back, so the head cannot use Y+ when it
        returns and waits for the deadlock detector. With a threshold of 0 it
        never leaves.
-     - None in this release. An empty detour set waits for the deadlock
-       detector as it does at the first route compute, and a threshold of 0
-       disables recovery, so it is documented as a configuration that can hang
-       inside a fault region. Keeping the unmasked detour mask as a parked
-       route would remove it (listed in the known issues).
-     - Reasoning only, no test.
+     - A detour answer keeps the whole detour mask, and one with no live port
+       is parked, so the head leaves by the first port of the set that comes
+       back. The allocator also hands back every parked head that still has no
+       live port in the cycle after a link comes up or a bank is committed, so
+       new tables with a live port reach it, a minimal parked head included.
+     - Network tests ``region_head_link_back`` (the dropped port comes back)
+       and ``region_head_commit`` (firmware commits new tables from the fault
+       report while the port stays down), both with a threshold of 0; lookup
+       unit test ``unit_route_lookup`` (parked detour answers) and allocator
+       unit test ``unit_allocator`` (handback of parked heads after a commit
+       or a link rise).
    * - E3
      - Low
      - The credit loop was one cycle longer than the plan, 2L + 7 for a head

@@ -316,15 +316,18 @@ most credits.
    the escape lane (below). A budget of 0 disables this.
 3. An adaptive head at a router inside a fault region (the current bank's
    region flag) takes the detour mask of the current bank's entry for its
-   destination, masked by the live links, on the adaptive lane. When that set
-   is empty, the head waits for the deadlock detector.
+   destination on the adaptive lane, and leaves by a port of it that is
+   sending. When no port of the mask is sending, the route is parked (rule 4).
 4. Any other adaptive head takes every minimal direction in each dimension on the
    adaptive lane, both directions when the offset is exactly k/2, masked by the
    live links. A dimension with radix 1 is absent. When no minimal direction is
    live, the head keeps every minimal direction and leaves as soon as one of
    them comes up, or is recovered by the deadlock detector. Such a route is
-   called parked. A head whose route had a live port when it was computed and
-   has lost all of them is routed again instead (see Link faults).
+   called parked, as is a detour set with no port sending. A parked head that
+   still has no port sending is routed again when a link comes up or a bank is
+   committed, so that new tables with a live port reach it. A head whose route
+   had a live port when it was computed and has lost all of them is routed
+   again at once (see Link faults).
 5. An escape head takes the up*/down* entry of the bank it is bound to (see
    Tables and epochs). In the up phase the up and down masks are legal, in the
    down phase only the down mask, and the legal set is masked by the live links.
@@ -453,8 +456,8 @@ sending, only drained packets are switched toward it.
 A head that holds an output lane on a port that is not sending and has not been
 switched is handed back to route compute, and the output lane is free from the
 next cycle. The same happens to a routed head on any lane without an output lane
-whose candidate ports have all stopped sending, unless it goes to port 0, its
-route is parked (Routing, rule 4) or its candidate set is empty. An adaptive head
+whose candidate ports have all stopped sending, unless it goes to port 0 or its
+route is parked (Routing, rule 4). An adaptive head
 whose set keeps a port that is sending keeps its route and leaves by one of the
 ports still sending, and the port that stopped is not picked while it is down.
 
@@ -463,8 +466,9 @@ time, ahead of heads that wait for their first route. A head written in the
 cycle of the handback may already hold the route-compute stage and then goes
 first. An adaptive head outside a fault region takes the minimal directions live
 then, or is parked when none is. Inside a fault region it looks up the detour
-mask of the current bank again, masked by the links live when the answer
-arrives, and an empty answer waits for the deadlock detector as in rule 3.
+mask of the current bank again, and an answer with no port sending is parked
+as in rule 4. It then leaves by the first port of the set that comes back, or
+by the tables of a later commit.
 Escape and control heads look up their bound bank again, and a recovered head
 looks up its escape route again in the bank it is bound to. A head is not handed
 back in a cycle in which it is granted, and a handback goes before a recovery or

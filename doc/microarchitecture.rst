@@ -220,7 +220,10 @@ cycle in which it is valid, counted as in the pipeline table.
    * - ``parked``
      - input lane to allocator
      - a register per lane beside the front, set when the route of the front
-       packet was made with no live minimal port
+       packet was made with none of its ports live
+   * - ``commit``
+     - ``kz_reconfig_ctrl`` to allocator
+     - registered, one cycle in the cycle after an accepted commit
    * - ``grant``, ``recover``, ``timeout``
      - allocator to input port
      - combinational in the allocation cycle (cycle 2). A timeout does not
@@ -369,8 +372,9 @@ after its predecessor's tail is granted.
 Each record also holds a parked flag, and the lane keeps a copy for its front
 packet in a register beside the front (``front_parked_o``), prepared with the
 same outcomes as the route. It is set when route compute found no live minimal
-port (rule 7 below) and is cleared by a lookup answer, so the allocator can tell
-a head that is waiting for its first live port from one that has lost its last.
+port (rule 7 below) or a detour answer had no live port, and cleared by any
+other route, so the allocator can tell a head that is waiting for its first live
+port from one that has lost its last.
 
 A granted flit is popped in the next cycle (from ``grant_q``) and driven on
 ``xbar_flit_o`` with its lane, framing and data unchanged, apart from the poison
@@ -425,7 +429,8 @@ the pipeline table. The candidate is decided in this order:
 7. Any other adaptive head takes every minimal port that is live, on the
    adaptive lane, without a lookup. With no live minimal port it takes the
    whole minimal set, its record is marked parked, and it waits, as a blocked
-   head, for a link to come up or for the deadlock detector.
+   head, for a link to come up or for the deadlock detector. It is also routed
+   again after a link comes up or a bank is committed (see Allocation).
 8. An escape or control head asks for ``LookupEscape`` with its phase, its
    ``bound`` flag and its bank.
 
@@ -435,8 +440,9 @@ issue a lookup every cycle. The granted request is remembered in ``flight_q``,
 which steers the response of the next cycle into the right record and writes
 the port's binding into the stored route (the request's, or the current
 bank at the grant for a recovery). It also raises the ``recover_hops``,
-``recover_blocked``, ``dead_dest`` and ``eject`` events. A detour answer with
-no live port is stored as it is, and the head waits for the deadlock detector.
+``recover_blocked``, ``dead_dest`` and ``eject`` events. A detour answer is
+stored with the whole detour set, and when none of its ports is live the
+record is marked parked.
 
 A head taken by the deadlock detector (``recover_i``) has its record marked
 unrouted, and a recovery register requests ``LookupRecover`` for it. The
@@ -526,8 +532,10 @@ the live links (``tx_live`` of the network ports).
    * - Kind
      - Route
    * - Detour
-     - The ports are the detour mask masked by the live links, on the adaptive
-       lane, unbound and without a stamp. An empty set stays empty. A dead
+     - The ports are the whole detour mask, on the adaptive lane, unbound and
+       without a stamp, and the allocator picks only live ports from it. When
+       no port of the mask is live, the response sets ``parked``, and so does a
+       detour request with no current bank, which gets an empty set. A dead
        destination sets ``discard``.
    * - Escape
      - The legal set is the down mask in phase 1 and both masks in phase 0,
@@ -729,10 +737,21 @@ does meanwhile, and the VC stays busy until then. A drained lane requests firmly
 without a credit. Its grants take no credit and carry ``drain`` in the crossbar
 setting, and the output port discards the flit. A head that has not been
 switched and either holds a VC on a dead port or, without a VC, has a route
-whose ports are all dead gets ``reroute_o``, unless the route is ``to_local``,
-parked or empty. A parked route and an empty detour set are left to the
-deadlock detector, because route compute would give them the same set again.
-A rerouted head's VC is
+whose ports are all dead gets ``reroute_o``, unless the route is ``to_local``
+or parked. A parked route waits, because route compute would give it the same
+set again. It leaves as soon as one of its ports comes up, or is recovered by
+the deadlock detector.
+
+A parked head can only get a new set from new links or new tables, so the
+allocator registers a rescan flag in the cycle after a port's ``tx_live``
+rises or ``commit_i`` is high, and in that cycle hands back every parked head
+that has not been switched and still has no live port. As an example, a head
+at a region router whose detour set {Y+} drops is handed back, and its detour
+answer, with no live port, parks it on {Y+}. When Y+ comes back the head
+leaves by it without a handback. When firmware instead commits tables that
+send it by X+, the commit reaches the allocator one cycle after the command,
+the head is handed back in the next cycle and takes X+ as a table hop, 8
+cycles after the command in all. A rerouted head's VC is
 free from the next cycle. Such a head holds no credit on the dead port, and a
 reroute therefore does not meet a grant. It goes before a recovery or a timeout of the
 same head.
@@ -1001,14 +1020,15 @@ all simulations.
        lane, order queue within bounds, pop follows grant, no reroute or timeout
        of a granted head, timeout only on the escape and control lanes,
        releases never exceed the bound packets, owed
-       event counts fit
+       event counts fit, bank states equal to the next state shown a cycle
+       before
    * - ``kz_route_minimal``
      - no ports for an absent dimension or for this node
    * - ``kz_route_lookup``
      - reads only a live bank not held by the controller, one grant per bank
        and port, escape reads its bound bank, response exactly when granted,
        lane and stamp epoch echoed, an ejection always has a cause, stamp equal
-       to bound
+       to bound, a parked answer only on the adaptive lane without a stamp
    * - ``kz_route_table``
      - controller and lookup not using one bank in the same cycle
    * - ``kz_reconfig_ctrl``
@@ -1033,7 +1053,7 @@ all simulations.
        discarded route shown, one-hot pick, drain only on a held VC whose head
        was switched, reroute only without a grant or an allocation, at most one
        of reroute, recovery and timeout, no reroute of a parked head without a
-       VC
+       VC outside a rescan cycle
    * - ``kz_sw_alloc``
      - one chosen lane that requests, one target, adaptive chosen at the
        fairness limit, speculative grant only with VC allocation, firm requests

@@ -139,7 +139,8 @@ test ``X`` on that build, and ``X_3d`` runs it on 4x4x4.
      - ``uniform_3d_long``
    * - Fault regions, detour tables, the worked example
      - ``uniform_fault``, ``worked_example``, ``worked_example_d2``,
-       ``nodetour_uniform``, ``nodetour_worked_example``, ``latency_region``
+       ``nodetour_uniform``, ``nodetour_worked_example``, ``latency_region``,
+       ``region_head_link_back``, ``region_head_commit``
      - ``uniform_3d_fault``
    * - Dead nodes
      - ``dead_node``, ``dead_node_runtime``

@@ -183,6 +183,7 @@ class kz_tb_tests_epoch extends kz_tb_tests;
       "two_epoch_ring": two_epoch_ring();
       "link_drop_during_drain": link_drop_during_drain();
       "commit_while_recovering_head_waits": commit_while_recovering_head_waits();
+      "region_head_commit": region_head_commit();
       default: found = 0;
     endcase
   endtask
@@ -1246,5 +1247,94 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     fw.retire_router(r, old_bank);
     fw.epoch = (fw.epoch + 1) % 16;
     finish_epoch(20000, 0);
+  endtask
+  // A head inside a fault region whose detour set loses its last live port for
+  // good leaves once firmware commits tables that give it a live port, with
+  // recovery off. In the worked example at fault distance 1, node 5's Y- link
+  // fails first and firmware moves its detour toward node 4 to Y+ alone. The
+  // head waits there for a credit, because node 9 holds its egress, and Y+
+  // fails too. The head is parked on Y+, firmware learns the drop from the
+  // router's fault report, and the new tables send it by X+ (5-6-7-4).
+  //
+  // The bound counts from the commit at node 5: two cycles to the handback,
+  // one in the pending register, then a table hop of 5 cycles, and 2 cycles
+  // for the register agent's notice of the commit.
+  task region_head_commit();
+    int source = example(5);
+    int blocker = example(9);
+    int dest = example(4);
+    int source_index = env.index(source);
+    int bound = plusarg("bound", 2 + 1 + 5 + 2);
+    int unsigned fall_cycle, commit_cycle, leave_cycle, waited;
+    bit [5:0] y_plus = 6'(1 << (kz_pkg::PortYPlus - 1));
+    kz_tb_packet blockers[$];
+    kz_tb_packet head;
+
+    env.fault_distance = 1;
+    env.root = example(0);
+    env.threshold = 0;
+    env.topo.fail_link(example(4), kz_pkg::PortXPlus);
+    start_epoch();
+    env.set_gaps(0);
+    env.set_ready(100);
+    fail_link(source, kz_pkg::PortYMinus);
+    wait_settled(60000);
+    if (fw.current.detour_mask(source, dest) != y_plus)
+      kz_tb_pkg::tb_error($sformatf("region_head_commit: detour set %06b at %03h toward %03h, expected Y+ alone",
+                                    fw.current.detour_mask(source, dest), source, dest));
+
+    // Y+ of node 5 filled toward node 9, then the head waits on it
+    env.egress[env.index(blocker)].hold_off = 1;
+    repeat (4) blockers.push_back(env.send(source_index, blocker, 8));
+    env.wait_cycles(300);
+    if (link_credits(source, kz_pkg::PortYPlus, int'(kz_pkg::LaneAdaptive)) != 0)
+      kz_tb_pkg::tb_error($sformatf("region_head_commit: Y+ of %03h still holds %0d adaptive credits",
+                                    source, link_credits(source, kz_pkg::PortYPlus,
+                                                         int'(kz_pkg::LaneAdaptive))));
+    head = env.send(source_index, dest, 4);
+    env.wait_cycles(30);
+    if (head.path.size() != 1 || head.state != PacketInFlight)
+      kz_tb_pkg::tb_error($sformatf("region_head_commit: %s left before Y+ failed, path%s",
+                                    head.describe(), path_text(head.path)));
+
+    // Y+ fails and stays down; firmware changes the tables
+    fall_cycle = env.net.cycle;
+    fail_link(source, kz_pkg::PortYPlus);
+    env.wait_cycles(20);
+    env.egress[env.index(blocker)].hold_off = 0;
+    waited = 0;
+    while (head.path.size() < 2 && waited < 60000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    commit_cycle = 0;
+    foreach (scoreboard.spans[source][k])
+      if (scoreboard.spans[source][k].kind == SpanCommitted &&
+          scoreboard.spans[source][k].from >= fall_cycle && commit_cycle == 0)
+        commit_cycle = scoreboard.spans[source][k].from;
+    if (head.path.size() < 2) begin
+      kz_tb_pkg::tb_error($sformatf("region_head_commit: %s never left %03h", head.describe(), source));
+      leave_cycle = env.net.cycle;
+    end else begin
+      leave_cycle = head.arrive_cycle - env.net.latency[env.link_end(source_index, kz_pkg::PortXPlus)];
+    end
+    if (commit_cycle == 0)
+      kz_tb_pkg::tb_error($sformatf("region_head_commit: no commit at %03h after Y+ failed", source));
+    $display("RESULT region_head_commit wait %0d after the commit, bound %0d, %0d after the link failed, threshold %0d port %0s lane %0d",
+             leave_cycle - commit_cycle, bound, leave_cycle - fall_cycle, env.threshold,
+             head.path.size() > 1 && head.path[1] == env.topo.neighbour(source, kz_pkg::PortXPlus) ?
+             "X+" : "other", head.lanes.size() > 0 ? head.lanes[0] : -1);
+    if (head.path.size() > 1 && (head.path[1] != env.topo.neighbour(source, kz_pkg::PortXPlus) ||
+                                 head.lanes[0] != int'(kz_pkg::LaneAdaptive)))
+      kz_tb_pkg::tb_error($sformatf("region_head_commit: %s left %03h toward %03h on lane %0d, expected X+ on the adaptive lane",
+                                    head.describe(), source, head.path[1], head.lanes[0]));
+    if (commit_cycle != 0 && leave_cycle > commit_cycle + bound)
+      kz_tb_pkg::tb_error($sformatf("region_head_commit: the head left %0d cycles after the commit, bound %0d",
+                                    leave_cycle - commit_cycle, bound));
+    if (commit_cycle != 0 && leave_cycle < commit_cycle)
+      kz_tb_pkg::tb_error("region_head_commit: the head left before the commit");
+
+    wait_settled(60000);
+    finish_epoch(20000, 1);
   endtask
 endclass

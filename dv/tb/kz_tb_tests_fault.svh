@@ -10,7 +10,8 @@ class kz_tb_tests_fault extends kz_tb_tests;
 
   static function bit has(string name);
     return name inside {"fault_drop", "fault_head", "fault_control", "fault_recovering",
-                        "fault_flap", "reset_one", "fault_throughput", "reroute_waiting_head"};
+                        "fault_flap", "reset_one", "fault_throughput", "reroute_waiting_head",
+                        "region_head_link_back"};
   endfunction
 
   task run_fault(string name);
@@ -23,6 +24,7 @@ class kz_tb_tests_fault extends kz_tb_tests;
       "reset_one": reset_one();
       "fault_throughput": fault_throughput();
       "reroute_waiting_head": reroute_waiting_head();
+      "region_head_link_back": region_head_link_back();
       default: kz_tb_pkg::tb_error($sformatf("no fault test named '%s'", name));
     endcase
   endtask
@@ -697,6 +699,102 @@ class kz_tb_tests_fault extends kz_tb_tests;
 
     mend_link(source_index, kz_pkg::PortXPlus);
     env.egress[env.index(blocker)].hold_off = 0;
+    env.wait_links();
+    finish_fault();
+  endtask
+  // A head inside a fault region whose detour set loses its last live port
+  // leaves by that port once it comes back, with recovery off. This is the
+  // worked example at fault distance 1, where node 5 detours toward node 4
+  // through 1 (Y-) or 9 (Y+). Y- of node 5 is held down, so the head can only
+  // use Y+, and Y+ has no credit because node 9 holds its egress. Y+ then drops:
+  // the head is handed back and parked with the whole detour set, and Y+ comes
+  // back with every credit.
+  //
+  // The bound is the restart of the link: hold and settle, the far end's first
+  // credit one cycle after it starts sending and a link latency later, then
+  // three cycles from the counted credit to the output pins. Two more cycles
+  // are allowed, as in reroute_waiting_head.
+  task region_head_link_back();
+    int source = example(5);
+    int blocker = example(9);
+    int dest = example(4);
+    int source_index = env.index(source);
+    int back_end = env.link_end(source_index, kz_pkg::PortYPlus);
+    int far_end = peer_end(source_index, kz_pkg::PortYPlus);
+    bit [5:0] both = 6'(1 << (kz_pkg::PortYPlus - 1)) | 6'(1 << (kz_pkg::PortYMinus - 1));
+    int bound;
+    int unsigned rise_cycle, leave_cycle, waited;
+    kz_tb_packet blockers[$];
+    kz_tb_packet head;
+
+    env.fault_distance = 1;
+    env.root = example(0);
+    env.threshold = 0;
+    env.topo.fail_link(example(4), kz_pkg::PortXPlus);
+    set_link_latency();
+    start();
+    env.set_gaps(0);
+    env.set_ready(100);
+    bound = kz_pkg::KzDefaultCfg.LinkHoldCycles + kz_pkg::KzDefaultCfg.LinkSettleCycles + 2 +
+        int'(env.net.latency[far_end]) + 3 + 2;
+    if (!env.tables.in_region(source) || env.tables.detour_mask(source, dest) != both)
+      kz_tb_pkg::tb_error($sformatf("region_head_link_back: detour set %06b at %03h toward %03h, expected Y+ and Y-",
+                                    env.tables.detour_mask(source, dest), source, dest));
+
+    // Y- of node 5 down, then its Y+ adaptive lane filled toward node 9
+    break_link(source_index, kz_pkg::PortYMinus);
+    env.wait_cycles(20);
+    env.egress[env.index(blocker)].hold_off = 1;
+    repeat (4) blockers.push_back(env.send(source_index, blocker, 8));
+    env.wait_cycles(300);
+    foreach (blockers[k])
+      if (blockers[k].at_node != blocker)
+        kz_tb_pkg::tb_error($sformatf("region_head_link_back: %s has not reached %03h",
+                                      blockers[k].describe(), blocker));
+    if (link_credits(source, kz_pkg::PortYPlus, int'(kz_pkg::LaneAdaptive)) != 0)
+      kz_tb_pkg::tb_error($sformatf("region_head_link_back: Y+ of %03h still holds %0d adaptive credits",
+                                    source, link_credits(source, kz_pkg::PortYPlus,
+                                                         int'(kz_pkg::LaneAdaptive))));
+
+    // The head waits on Y+, which then drops; it must stay parked while Y+ is down
+    head = env.send(source_index, dest, 4);
+    env.wait_cycles(30);
+    env.net.drop_skew[back_end] = 0;
+    break_link(source_index, kz_pkg::PortYPlus);
+    env.wait_cycles(20);
+    env.egress[env.index(blocker)].hold_off = 0;
+    env.wait_cycles(200);
+    if (head.path.size() != 1 || head.state != PacketInFlight)
+      kz_tb_pkg::tb_error($sformatf("region_head_link_back: %s left while its detour ports were down, path%s",
+                                    head.describe(), path_text(head.path)));
+
+    // Y+ comes back
+    rise_cycle = env.net.cycle;
+    mend_link(source_index, kz_pkg::PortYPlus);
+    waited = 0;
+    while (head.path.size() < 2 && waited < 2000) begin
+      env.wait_cycles(1);
+      waited++;
+    end
+    if (head.path.size() < 2) begin
+      kz_tb_pkg::tb_error($sformatf("region_head_link_back: %s never left %03h", head.describe(), source));
+      leave_cycle = env.net.cycle;
+    end else begin
+      leave_cycle = head.arrive_cycle - env.net.latency[back_end];
+    end
+    $display("RESULT region_head_link_back wait %0d bound %0d threshold %0d port %0s lane %0d",
+             leave_cycle - rise_cycle, bound, env.threshold,
+             head.path.size() > 1 && head.path[1] == blocker ? "Y+" : "other",
+             head.lanes.size() > 0 ? head.lanes[0] : -1);
+    if (head.path.size() > 1 && (head.path[1] != blocker ||
+                                 head.lanes[0] != int'(kz_pkg::LaneAdaptive)))
+      kz_tb_pkg::tb_error($sformatf("region_head_link_back: %s left %03h toward %03h on lane %0d, expected Y+ on the adaptive lane",
+                                    head.describe(), source, head.path[1], head.lanes[0]));
+    if (leave_cycle - rise_cycle > bound)
+      kz_tb_pkg::tb_error($sformatf("region_head_link_back: the head left %0d cycles after Y+ came back, bound %0d",
+                                    leave_cycle - rise_cycle, bound));
+
+    mend_link(source_index, kz_pkg::PortYMinus);
     env.wait_links();
     finish_fault();
   endtask

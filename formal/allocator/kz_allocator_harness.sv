@@ -21,6 +21,8 @@ module kz_allocator_harness
   input logic         [NumPorts-1:0][NumLanes-1:0]      credit_return_i,
   input threshold_t                                     threshold_i,
   input logic                                           epoch_change_i,
+  input logic                                           commit_i,
+  input logic         [NumPorts-1:0][NumLanes-1:0]      parked_i,
   input port_index_t                                    watch_port_i,
   input lane_e                                          watch_lane_i
 );
@@ -50,7 +52,9 @@ module kz_allocator_harness
     .rst_ni        (rst_ni),
     .threshold_i   (threshold_i),
     .epoch_change_i(epoch_change_i),
+    .commit_i      (commit_i),
     .front_i       (front_i),
+    .parked_i      (parked_i),
     .grant_o       (grant),
     .recover_o     (recover),
     .reroute_o     (reroute),

@@ -17,6 +17,7 @@ module kz_allocator
   input  logic                                            rst_ni,
   input  threshold_t                                      threshold_i,
   input  logic                                            epoch_change_i,
+  input  logic                                            commit_i,
   input  kz_vc_front_t     [NumPorts-1:0][NumLanes-1:0]   front_i,
   input  logic             [NumPorts-1:0][NumLanes-1:0]   parked_i,
   output logic             [NumPorts-1:0][NumLanes-1:0]   grant_o,
@@ -40,6 +41,8 @@ module kz_allocator
   logic         [NumPorts-1:0][NumLanes-1:0] reroute;
   logic         [NumPorts-1:0][NumLanes-1:0] timeout;
   logic         [NumPorts-1:0][NumLanes-1:0] blocked_release;
+  port_mask_t                                live_q;
+  logic                                      rescan_q;
 
   // Output VCs that can take a flit. We keep the count compare out of the
   // allocation path: a count that stays nonzero after this cycle's take is
@@ -69,12 +72,25 @@ module kz_allocator
     end
   end
 
+  // Parked heads are routed again in the cycle after a link comes up or a bank
+  // is committed, so that a set made with the new links or tables reaches them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q   <= '0;
+      rescan_q <= 1'b0;
+    end else begin
+      live_q   <= out_live_i;
+      rescan_q <= commit_i || ((out_live_i & ~live_q) != '0);
+    end
+  end
+
   // Output choice and VC allocation
   kz_vc_alloc u_vc_alloc (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .front_i       (front_i),
     .parked_i      (parked_i),
+    .rescan_i      (rescan_q),
     .credit_i      (credit_i),
     .credit_ready_i(credit_ready),
     .grant_i       (grant_o),

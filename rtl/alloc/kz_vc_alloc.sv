@@ -15,6 +15,7 @@ module kz_vc_alloc
   input  logic                                              rst_ni,
   input  kz_vc_front_t     [NumPorts-1:0][NumLanes-1:0]     front_i,
   input  logic             [NumPorts-1:0][NumLanes-1:0]     parked_i,
+  input  logic                                              rescan_i,
   input  kz_credit_state_t [NumPorts-1:0]                   credit_i,
   input  logic             [NumPorts-1:0][NumLanes-1:0]     credit_ready_i,
   input  logic             [NumPorts-1:0][NumLanes-1:0]     grant_i,
@@ -236,9 +237,9 @@ module kz_vc_alloc
   // Dead outputs, from registered state only. A head that has not been
   // switched cannot hold a credit on a dead output, so a reroute never meets a
   // grant. A head without a VC is rerouted once none of its ports is live. A
-  // parked route, made while no minimal port was live, and an empty detour set
-  // are left to wait for a link or for the deadlock detector instead, because
-  // route compute would give them the same set again.
+  // parked route, made while none of its ports was live, waits for a link
+  // instead, because route compute would give it the same set again, and is
+  // rerouted only in a rescan cycle after a link came up or a commit.
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
       for (int unsigned lane = 0; lane < NumLanes; lane++) begin
@@ -246,13 +247,13 @@ module kz_vc_alloc
         head_shown[port][lane] = front_i[port][lane].valid && front_i[port][lane].head &&
             front_i[port][lane].routed;
         held_dead[port][lane] = (vc_port(held_vc_q[port][lane]) & ~out_live_i) != '0;
-        no_live_port = !front_i[port][lane].route.to_local && !parked_i[port][lane] &&
-            front_i[port][lane].route.ports != '0 &&
+        no_live_port = !front_i[port][lane].route.to_local &&
             (front_i[port][lane].route.ports & out_live_i) == '0;
         drain_set[port][lane] = held_q[port][lane] && started_q[port][lane] &&
             held_dead[port][lane];
         reroute[port][lane] = head_shown[port][lane] && !started_q[port][lane] &&
-            (held_q[port][lane] ? held_dead[port][lane] : no_live_port);
+            (held_q[port][lane] ? held_dead[port][lane] :
+             no_live_port && (!parked_i[port][lane] || rescan_i));
       end
     end
   end
@@ -445,7 +446,7 @@ module kz_vc_alloc
         $onehot0({reroute[port][lane], recover_i[port][lane], timeout_i[port][lane]}));
       a_parked_waits :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        parked_i[port][lane] && !held_q[port][lane] |-> !reroute[port][lane]);
+        parked_i[port][lane] && !held_q[port][lane] && !rescan_i |-> !reroute[port][lane]);
       a_pick_onehot :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         speculative[port][lane] |-> pick_single);

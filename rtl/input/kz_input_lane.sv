@@ -65,6 +65,7 @@ module kz_input_lane
   input  logic                         response_valid_i,
   input  logic         [ PtrWidth-1:0] response_packet_i,
   input  kz_route_t                    response_route_i,
+  input  logic                         response_parked_i,
   input  logic                         recover_i,
   input  logic                         reroute_i,
   input  logic                         timeout_i,
@@ -470,7 +471,7 @@ module kz_input_lane
         if (response_valid_i && response_packet_i == ptr_t'(i)) begin
           route_q[i]  <= response_route_i;
           routed_q[i] <= 1'b1;
-          parked_q[i] <= 1'b0;
+          parked_q[i] <= response_parked_i;
           bound_q[i]  <= response_route_i.bound;
           bank_q[i]   <= response_route_i.bank;
         end
@@ -551,7 +552,7 @@ module kz_input_lane
     end else if (response_valid_i && response_packet_i == front_packet_q) begin
       hold_packet.route  = response_route_i;
       hold_packet.routed = 1'b1;
-      hold_parked        = 1'b0;
+      hold_parked        = response_parked_i;
     end
     if (closing && last_packet_q == front_packet_q) begin
       hold_packet.complete = 1'b1;
@@ -583,7 +584,7 @@ module kz_input_lane
       end else if (response_valid_i && response_packet_i == next_packet) begin
         following_packet.route  = response_route_i;
         following_packet.routed = 1'b1;
-        following_parked        = 1'b0;
+        following_parked        = response_parked_i;
       end
       if (closing && last_packet_q == next_packet) begin
         following_packet.complete = 1'b1;

@@ -320,8 +320,8 @@ module kz_input_port
                           (!needs_lookup || (candidate_request && lookup_gnt_i));
 
   // Route results: the binding is the port's own, and a recovered head routed
-  // again keeps the escape lane. A detour answer with no live port is stored as
-  // it is, and the head waits for the deadlock detector.
+  // again keeps the escape lane. A detour answer with no live port comes back
+  // parked, and the head waits with the whole detour set.
   kz_route_t response_route;
   logic      response_store;
 
@@ -658,6 +658,7 @@ module kz_input_port
       .response_valid_i   (response_valid[l]),
       .response_packet_i  (flight_q.packet[LaneWidth-1:0]),
       .response_route_i   (response_route),
+      .response_parked_i  (lookup_rsp_i.parked),
       .recover_i          ((l == LaneAdaptive) && recover_i[l]),
       .reroute_i          (reroute_i[l]),
       .timeout_i          (lane_timeout[l]),

@@ -265,6 +265,7 @@ package kz_pkg;
   typedef struct packed {
     logic      valid;
     lane_e     lane;
+    logic      parked;
     kz_route_t route;
   } kz_lookup_rsp_t;
 

@@ -21,6 +21,7 @@ module kz_reconfig_ctrl
   output kz_cfg_rsp_t                                           cfg_rsp_o,
   output kz_bank_t    [        NumBanks-1:0]                    bank_o,
   output kz_bank_t    [        NumBanks-1:0]                    bank_next_o,
+  output logic                                                  commit_o,
   output logic                                                  region_o,
   output epoch_t                                                current_epoch_o,
   output kz_drain_status_t [NumBanks-1:0]                       drain_o,
@@ -325,6 +326,7 @@ module kz_reconfig_ctrl
   epoch_t current_epoch_d;
   logic change_d;
   logic change_q;
+  logic commit_q;
 
   assign bank_cmd = state_q == StIdle && cfg_req_i.valid && cfg_req_i.op == CfgBankCmd;
   assign bank_next = bank_cmd ? cmd_bank_d : bank_q;
@@ -347,10 +349,12 @@ module kz_reconfig_ctrl
       region_q <= 1'b0;
       current_epoch_q <= '0;
       change_q <= 1'b0;
+      commit_q <= 1'b0;
     end else begin
       region_q <= region_d;
       current_epoch_q <= current_epoch_d;
       change_q <= change_d;
+      commit_q <= bank_cmd && cmd == BankCmdCommit && !cmd_error;
     end
   end
 
@@ -358,6 +362,7 @@ module kz_reconfig_ctrl
   assign cfg_rsp_o = rsp_q;
   assign bank_o = bank_q;
   assign bank_next_o = bank_next;
+  assign commit_o = commit_q;
   assign region_o = region_q;
   assign current_epoch_o = current_epoch_q;
   assign ram_en_o = ram_en_q;

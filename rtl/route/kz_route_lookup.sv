@@ -163,6 +163,7 @@ module kz_route_lookup
 
   // Entry decode and route per bank
   kz_route_t [NumBanks-1:0] bank_route;
+  logic      [NumBanks-1:0] bank_parked;
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_route
     logic [EntryWidth-1:0] entry;
@@ -188,6 +189,12 @@ module kz_route_lookup
     // Recovery starts in the up phase
     assign escape_phase = (read_q[b].kind == LookupEscape) && read_q[b].phase;
     assign legal = (escape_phase ? down_mask : (up_mask | down_mask)) & link_live_i;
+
+    // A detour keeps its whole set, because the allocator picks only live
+    // outputs. With no live port in it the head is parked, so that it leaves
+    // when one comes back and is routed again after a commit.
+    assign bank_parked[b] = (read_q[b].kind == LookupDetour) && !dead_i[b] &&
+        ((detour_mask & link_live_i) == '0);
 
     always_comb begin
       bank_route[b] = '0;
@@ -217,7 +224,7 @@ module kz_route_lookup
           if (dead_i[b]) begin
             bank_route[b].discard = 1'b1;
           end else begin
-            bank_route[b].ports = {detour_mask & link_live_i, 1'b0};
+            bank_route[b].ports = {detour_mask, 1'b0};
           end
         end
       endcase
@@ -229,8 +236,7 @@ module kz_route_lookup
     kz_route_t direct_route;
 
     // An unbound escape head and a recovery with no current bank lose their
-    // path. A detour with no current bank gets no ports and waits for the
-    // deadlock detector.
+    // path. A detour with no current bank gets no ports and is parked.
     always_comb begin
       direct_route = '0;
       if (direct_q[p].kind == LookupEscape || direct_q[p].kind == LookupRecover) begin
@@ -247,15 +253,17 @@ module kz_route_lookup
     always_comb begin
       rsp_o[p] = '0;
       if (direct_q[p].valid) begin
-        rsp_o[p].valid = 1'b1;
-        rsp_o[p].lane  = direct_q[p].lane;
-        rsp_o[p].route = direct_route;
+        rsp_o[p].valid  = 1'b1;
+        rsp_o[p].lane   = direct_q[p].lane;
+        rsp_o[p].parked = direct_q[p].kind == LookupDetour;
+        rsp_o[p].route  = direct_route;
       end
       for (int unsigned b = 0; b < NumBanks; b++) begin
         if (read_q[b].valid && read_q[b].port[p]) begin
-          rsp_o[p].valid = 1'b1;
-          rsp_o[p].lane  = read_q[b].lane;
-          rsp_o[p].route = bank_route[b];
+          rsp_o[p].valid  = 1'b1;
+          rsp_o[p].lane   = read_q[b].lane;
+          rsp_o[p].parked = bank_parked[b];
+          rsp_o[p].route  = bank_route[b];
         end
       end
     end
@@ -336,6 +344,10 @@ module kz_route_lookup
     a_stamp_is_bound :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       response.valid |-> response.route.stamp == response.route.bound);
+    a_parked_is_adaptive :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      response.valid && response.parked |-> response.route.lane == LaneAdaptive &&
+        !response.route.stamp && !response.route.discard);
   end
 `endif
 

@@ -44,6 +44,7 @@ module kz_router
   kz_cfg_rsp_t cfg_rsp;
   kz_bank_t [NumBanks-1:0] bank;
   kz_bank_t [NumBanks-1:0] bank_next;
+  logic commit;
   logic region;
   epoch_t current_epoch;
   kz_port_events_t [NumPorts-1:0] port_events;
@@ -147,6 +148,7 @@ module kz_router
     .change_o       (epoch_change),
     .bank_o         (bank),
     .bank_next_o    (bank_next),
+    .commit_o       (commit),
     .region_o       (region),
     .current_epoch_o(current_epoch),
     .ram_en_o       (cfg_ram_en),
@@ -278,6 +280,7 @@ module kz_router
     .rst_ni       (rst_ni),
     .threshold_i   (node_cfg.threshold),
     .epoch_change_i(epoch_change),
+    .commit_i      (commit),
     .front_i       (front),
     .parked_i      (parked),
     .grant_o       (grant),

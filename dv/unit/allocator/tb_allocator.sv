@@ -34,6 +34,7 @@ module tb_allocator;
   logic [NumPorts-1:0][NumLanes-1:0] grant;
   logic [NumPorts-1:0][NumLanes-1:0] recover;
   logic epoch_change;
+  logic commit;
   logic [NumPorts-1:0][NumLanes-1:0] reroute;
   logic [NumPorts-1:0][NumLanes-1:0] timeout;
   port_mask_t out_live;
@@ -48,6 +49,7 @@ module tb_allocator;
     .rst_ni        (rst_n),
     .threshold_i   (threshold),
     .epoch_change_i(epoch_change),
+    .commit_i      (commit),
     .front_i       (front),
     .parked_i      (parked),
     .grant_o       (grant),
@@ -102,6 +104,8 @@ module tb_allocator;
   threshold_t threshold_setting;
   bit change_setting;
   int change_permille;
+  bit commit_setting;
+  int commit_permille;
   int cycle;
   int next_id;
   int errors;
@@ -114,6 +118,10 @@ module tb_allocator;
   bit arrivals_on;
   kz_tb_common_pkg::kz_tb_random rng;
   bit trace;
+
+  // Rescan of parked heads, one cycle after a commit or a link rise
+  port_mask_t live_before;
+  bit rescan_now;
 
   // Observed in the last cycle, for directed checks
   logic [NumPorts-1:0][NumLanes-1:0] seen_grant;
@@ -251,10 +259,10 @@ module tb_allocator;
     return route;
   endfunction
 
-  // Route compute parks a minimal route made while none of its ports is live
+  // Route compute parks an adaptive route made while none of its ports is
+  // live, an empty detour set included
   function automatic bit parked_of(kz_route_t route);
-    return route.lane == LaneAdaptive && !route.to_local && route.ports != '0 &&
-        (route.ports & live_mask()) == '0;
+    return route.lane == LaneAdaptive && !route.to_local && (route.ports & live_mask()) == '0;
   endfunction
 
   function automatic void push_packet(int port, int lane, int length, kz_route_t route,
@@ -320,6 +328,8 @@ module tb_allocator;
     end
     previous_take = '0;
     previous_threshold = threshold;
+    live_before = '0;
+    rescan_now = 1'b0;
   endfunction
 
   // Front of one input VC, route bits are noise while not routed
@@ -365,6 +375,7 @@ module tb_allocator;
     end
     threshold = threshold_setting;
     epoch_change = change_setting;
+    commit = commit_setting;
   endfunction
 
   // Registered selection against last cycle's grants, then ownership
@@ -560,7 +571,8 @@ module tb_allocator;
   endfunction
 
   // A head that has not started and whose every candidate is down must go back
-  // to route compute, unless its route is parked or empty. One that holds a VC
+  // to route compute, unless its route is parked. A parked one goes back in the
+  // cycle after a link came up or a bank was committed. One that holds a VC
   // on a down output must too, and the model sees a VC only once its head is
   // switched, so there it checks that some candidate is down. An adaptive route
   // that never had a live candidate holds no VC.
@@ -575,7 +587,7 @@ module tb_allocator;
         value = front[port][lane];
         shown = value.valid && value.head && value.routed && !started[port][lane];
         all_down = shown && !value.route.to_local && (value.route.ports & live_mask()) == '0;
-        must = all_down && value.route.ports != '0 && !parked[port][lane];
+        must = all_down && (!parked[port][lane] || rescan_now);
         may = must || (shown && (candidates(value.route) & ~live_mask()) != '0 &&
             (value.route.lane != LaneAdaptive || live_seen[port][lane]));
         if (must && !reroute[port][lane]) begin
@@ -698,6 +710,8 @@ module tb_allocator;
     end
     previous_take = credit_take;
     previous_threshold = threshold;
+    rescan_now = commit || ((out_live & ~live_before) != '0);
+    live_before = out_live;
 
     // Blocked counters
     for (int port = 0; port < NumPorts; port++) begin
@@ -824,6 +838,7 @@ module tb_allocator;
     if (change_permille != 0 && int'(rng.next() % 1000) < change_permille) begin
       change_setting = !change_setting;
     end
+    commit_setting = commit_permille != 0 && int'(rng.next() % 1000) < commit_permille;
     cycle++;
     if (arrivals_on) begin
       random_arrivals();
@@ -863,6 +878,8 @@ module tb_allocator;
     arrivals_on = 1'b0;
     change_setting = 1'b0;
     change_permille = 0;
+    commit_setting = 1'b0;
+    commit_permille = 0;
     gap_percent = 0;
     toggle_permille = 0;
     return_min = 1;
@@ -887,6 +904,7 @@ module tb_allocator;
     rng = new(seed);
     reset_dut();
     change_permille = changes;
+    commit_permille = changes;
     threshold_setting = threshold_t'(new_threshold);
     arrivals_on = 1'b1;
     arrival_percent = arrivals;
@@ -908,6 +926,8 @@ module tb_allocator;
     toggle_permille = 0;
     change_permille = 0;
     change_setting = 1'b0;
+    commit_permille = 0;
+    commit_setting = 1'b0;
     gap_percent = 0;
     if (threshold_setting == '0) begin
       threshold_setting = threshold_t'(16);

@@ -112,6 +112,7 @@ module tb_input_port_env
     bit          escape_lane;
     bit          bound;
     bit          bank;
+    bit          parked;
   } answer_t;
 
   // Port under test
@@ -579,9 +580,9 @@ module tb_input_port_env
              ));
       end
       if (!f.head || seen[l].routed) begin
-        if (seen[l].routed && parked[l] !== (!p.lookup && p.parked)) begin
+        if (seen[l].routed && parked[l] !== p.parked) begin
           fail($sformatf("lane %0d packet %0d parked %b, expected %b", l, id, parked[l],
-                         !p.lookup && p.parked));
+                         p.parked));
         end
         if (!seen[l].routed) begin
           fail($sformatf("lane %0d body flit shown unrouted", l));
@@ -858,6 +859,9 @@ module tb_input_port_env
     answer.route = lookup_route((lookup_req.kind == LookupEscape) ? RouteEscape :
                                 (lookup_req.kind == LookupDetour) ? RouteDetour : RouteHops,
                                 lookup_req.lane, lookup_req.bound, has_current);
+    // A detour with no live port comes back parked, as the lookup unit answers
+    answer.parked = lookup_req.kind == LookupDetour && !answer.route.discard &&
+        (answer.route.ports[NumPorts-1:1] & link_live) == '0;
     if (cause == CauseBlocked && recovery_valid) begin
       recovery_valid = 1'b0;
     end else if (from_set) begin
@@ -882,6 +886,7 @@ module tb_input_port_env
     packets[id].route  = route;
     packets[id].stored = 1'b1;
     packets[id].lookup = 1'b1;
+    packets[id].parked = answer.parked;
     packets[id].bound  = answer.bound;
     packets[id].bank   = answer.bank;
     if (route.discard) begin
@@ -1168,9 +1173,10 @@ module tb_input_port_env
 
     response = '0;
     if (answer.valid) begin
-      response.valid = 1'b1;
-      response.lane  = answer.lane;
-      response.route = answer.route;
+      response.valid  = 1'b1;
+      response.lane   = answer.lane;
+      response.parked = answer.parked;
+      response.route  = answer.route;
       apply_answer();
       answer.valid = 1'b0;
     end

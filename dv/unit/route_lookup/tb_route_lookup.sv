@@ -168,8 +168,10 @@ module tb_route_lookup;
     end
   endfunction
 
-  // Model of the route, written from the response rules
-  function automatic kz_route_t expect_route(input pending_t pend, input net_mask_t live);
+  // Model of the route, written from the response rules. A detour keeps its
+  // whole set and is parked when none of it is live.
+  function automatic kz_route_t expect_route(input pending_t pend, input net_mask_t live,
+                                             output bit parked);
     kz_route_t route;
     logic [EntryWidth-1:0] entry;
     net_mask_t detour_mask;
@@ -179,9 +181,11 @@ module tb_route_lookup;
     bit phase;
 
     route = '0;
+    parked = 1'b0;
     if (pend.direct) begin
       if (pend.kind == LookupDetour) begin
         route.lane = LaneAdaptive;
+        parked = 1'b1;
         seen[SeenDetourNoBank]++;
       end else begin
         route.lane = (pend.kind == LookupEscape) ? pend.lane : LaneEscape;
@@ -207,8 +211,9 @@ module tb_route_lookup;
         route.discard = 1'b1;
         seen[SeenDetourDead]++;
       end else begin
-        route.ports = {detour_mask & live, 1'b0};
-        seen[(route.ports=='0)?SeenDetourEmpty : SeenDetourPorts]++;
+        route.ports = {detour_mask, 1'b0};
+        parked = (detour_mask & live) == '0;
+        seen[parked ? SeenDetourEmpty : SeenDetourPorts]++;
       end
       return route;
     end
@@ -353,6 +358,7 @@ module tb_route_lookup;
     int unsigned bank_grants[NumBanks];
     int unsigned bank_requests[NumBanks];
     kz_route_t want;
+    bit want_parked;
 
     if ($isunknown(gnt) || $isunknown(lookup_en) || $isunknown(lookup_addr)) begin
       $error("unknown grant or read control: gnt %b en %b", gnt, lookup_en);
@@ -362,15 +368,16 @@ module tb_route_lookup;
     // Responses to last cycle's grants
     for (int p = 0; p < NumPorts; p++) begin
       if (pending[p].valid) begin
-        want = expect_route(pending[p], link_live);
+        want = expect_route(pending[p], link_live, want_parked);
         checked++;
         if (rsp[p].valid !== 1'b1) begin
           $error("port %0d: no response one cycle after the grant", p);
           errors++;
-        end else if (rsp[p].lane !== pending[p].lane || rsp[p].route !== want) begin
-          $error("port %0d kind %0d dest %h: got lane %0d %s, want lane %0d %s", p,
-                 pending[p].kind, pending[p].dest, rsp[p].lane, route_text(rsp[p].route),
-                 pending[p].lane, route_text(want));
+        end else if (rsp[p].lane !== pending[p].lane || rsp[p].route !== want ||
+                     rsp[p].parked !== want_parked) begin
+          $error("port %0d kind %0d dest %h: got lane %0d parked %0b %s, want lane %0d parked %0b %s",
+                 p, pending[p].kind, pending[p].dest, rsp[p].lane, rsp[p].parked,
+                 route_text(rsp[p].route), pending[p].lane, want_parked, route_text(want));
           errors++;
         end
       end else if (rsp[p].valid !== 1'b0) begin

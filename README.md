@@ -255,11 +255,6 @@ Missed targets and checks not run in full:
 
 Defects and weaknesses:
 
-- A head inside a fault region whose detour set loses its last live port is
-  handed back, and its new detour set, masked by the live links, is empty. It
-  then waits for the deadlock detector even when a detour port comes back, and
-  with a blocked-head threshold of 0 (recovery disabled) it never leaves. Keep
-  the threshold above 0 in networks with fault regions (design review E2).
 - An adaptive packet that holds an output lane is offered to its input port's
   switch arbiter once every 16 cycles against escape and control traffic, and
   whether the output's round-robin always serves it has not been examined.
