@@ -408,9 +408,12 @@ Allocation and ordering
 
 Each input port sends at most one flit per cycle, and each output port accepts at
 most one. Control flits win over escape flits, which win over adaptive flits, when an
-input port picks the lane it offers to the outputs. An adaptive request that
-keeps losing that pick is offered at least once every 16 cycles, and the output's
-round-robin then serves it among the other input ports.
+input port picks the lane it offers to the outputs. An adaptive lane that has
+gone 15 cycles without a grant is offered in every cycle until it is granted. An
+adaptive packet that holds an output lane with a credit on a sending port is
+therefore granted within 18 cycles, because at most two other input ports hold
+the other lanes of its output and the output's round-robin serves each of them
+at most once before it.
 An output lane belongs to one packet from its head's allocation until its tail's
 switch grant, or until the head is handed back for rerouting, so flits of two
 packets never interleave on one lane, and packets that take the same output lane

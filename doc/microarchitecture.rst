@@ -761,10 +761,23 @@ Switch allocation
 
 Switch allocation is separable, input first. Each input port chooses one
 requesting lane, control over escape over adaptive. A per-port counter counts
-the cycles in which the adaptive lane requested and was not chosen, and when it
-reaches 15 the adaptive lane is chosen in the next cycle. The adaptive lane is
-thus chosen at least once in any 16 consecutive cycles in which it requests,
-though the output stage can still turn it down.
+the cycles in which the adaptive lane requested and got no grant, whether it was
+chosen or not, and stops at 15. While it is at 15 the adaptive lane is chosen in
+every cycle it requests, until it is granted. The count restarts on a grant, in
+a cycle without an adaptive request, and when a speculative adaptive head is
+chosen and not granted. A speculative head can lose VC allocation to other heads
+for as long as they come, and holding the choice for it would stall the escape
+lane behind it, so it only gets its turn.
+
+A firm adaptive request, whose lane holds an output VC with a credit on a live
+port, keeps its output until it is granted. It is therefore passed over for at
+most 15 cycles and then loses the output's round-robin at most once to each
+other input that holds a VC of that output. An output has three VCs, so there
+are at most two such inputs, and the request is granted within 18 cycles. For
+example, an adaptive packet whose input streams escape flits, at an output
+whose escape and control VCs other inputs keep busy, gets each body flit through
+within 18 cycles, whereas a counter restarted at every offer could meet the
+round-robin pointing elsewhere at every offer.
 
 Each output port has two round-robin arbiters, one for firm and one for
 speculative requests. A firm request beats any speculative one. A speculative
@@ -1056,7 +1069,7 @@ all simulations.
        VC outside a rescan cycle
    * - ``kz_sw_alloc``
      - one chosen lane that requests, one target, adaptive chosen at the
-       fairness limit, speculative grant only with VC allocation, firm requests
+       fairness limit, a firm adaptive request granted within 22 cycles, speculative grant only with VC allocation, firm requests
        first, one winner per output, drained grants firm and without a credit
    * - ``kz_deadlock_detector``
      - no release with a grant, release only of a blocked head, release

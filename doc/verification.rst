@@ -146,7 +146,7 @@ test ``X`` on that build, and ``X_3d`` runs it on 4x4x4.
      - ``dead_node``, ``dead_node_runtime``
      - ``dead_node_runtime_3d``
    * - Latency and rate
-     - ``latency``, ``back_to_back``
+     - ``latency``, ``back_to_back``, ``adaptive_under_escape``
      - ``latency_3d``
    * - Recovery by threshold and hop budget
      - ``recovery``, ``region_one_flit``
@@ -288,6 +288,20 @@ Formal proofs and mutants
 ``make formal`` proves the properties that simulation checks least well
 (ordering, exclusive ownership, nothing lost or duplicated, progress within a
 bound) with SymbiYosys at small sizes, and each proven property is also a
-concurrent assertion that the simulator runs. ``make mutants`` applies each
+concurrent assertion that the simulator runs.
+
+The adaptive fairness of the switch allocator is proved on the switch allocator
+alone (job ``allocator/fairness``). A firm adaptive request that keeps its
+output is granted within N = 22 cycles, while every other lane of its input and
+every other input to its output may request in every cycle. That is 15 cycles
+passed over and one turn of each of the six other inputs at the output. In the
+router at most two other inputs hold a lane of one output, so the bound there
+is 18 cycles, which the allocator unit test checks on every body flit of its
+random phases and in a directed case. The network test
+``adaptive_under_escape`` runs an adaptive packet beside an escape stream on
+one input port and reports the longest gap between its flits against 18. A
+single link cannot keep an escape lane requesting in every cycle, because the
+credit loop of the escape lane is longer than its 10 slots, so that test stays
+well inside the bound. ``make mutants`` applies each
 one-line fault of the mutant table to a copy of the RTL and runs the test named
 in its row, which must fail for the mutant to count as killed.

@@ -197,6 +197,11 @@ class kz_tb_scoreboard;
   int unsigned egress_cycles[int][$];
   int unsigned inject_cycles[int][$];
 
+  // Every flit of one packet on one link end, for directed tests
+  int unsigned flit_watch_id;
+  int          flit_watch_end = -1;
+  int unsigned flit_watch_cycles[$];
+
   function new(kz_topology topo, int node_of[]);
     this.topo = topo;
     this.node_of = node_of;
@@ -617,6 +622,7 @@ class kz_tb_scoreboard;
         error($sformatf("node %03h port %0d lane %0d: head of %0d inside packet %0d", node, port,
                         lane, id, open_id[link_end][lane]));
       if (trace) head_cycles[link_end].push_back(cycle);
+      if (id == flit_watch_id && link_end == flit_watch_end) flit_watch_cycles.push_back(cycle);
       if (observer != null)
         observer.on_hop(node, link_end, flit, packets.exists(id) ? packets[id] : null, cycle);
       open_broken[link_end][lane] = fates.exists(id) && fates[id].broken;
@@ -637,6 +643,7 @@ class kz_tb_scoreboard;
     begin
       int unsigned id = open_id[link_end][lane];
       int beat = open_beat[link_end][lane];
+      if (id == flit_watch_id && link_end == flit_watch_end) flit_watch_cycles.push_back(cycle);
       check_body(node, port, id, beat, flit);
       open_beat[link_end][lane] = beat + 1;
       if (flit.tail) open_id[link_end][lane] = 0;

@@ -25,6 +25,7 @@ class kz_tb_tests;
       "latency": latency();
       "back_to_back": back_to_back();
       "lane_rate": lane_rate();
+      "adaptive_under_escape": adaptive_under_escape();
       "recovery": recovery();
       "egress_backpressure": egress_backpressure();
       "reset_traffic": reset_traffic();
@@ -717,5 +718,85 @@ class kz_tb_tests;
              env.count, cycles, end_time - begin_time, cycles / (end_time - begin_time),
              env.count * cycles / (end_time - begin_time));
     env.finish_traffic(20000);
+  endtask
+  // An adaptive packet crosses S on the same input port as a saturating escape
+  // stream. Packets from A to S go X+ to B, Y+ to C, and are recovered at C by a
+  // hop budget of 2, so they reach S on the escape lane of its Y- port at the
+  // rate the escape credits allow and leave on its local port. The adaptive
+  // packet goes from C through S to T on its adaptive lane. Links are held down
+  // so that every route has one live port: A keeps only X+, B only X+ and Y+,
+  // C only X- and Y+. The longest gap between the adaptive packet's flits on
+  // S's X+ link is its longest wait at S, and the bound is the allocator's: 15
+  // cycles passed over, then a turn behind each of the two other inputs that
+  // can hold a lane of the same output.
+  task adaptive_under_escape();
+    int source = address(1, 0);
+    int turn = address(2, 0);
+    int sender = address(2, 1);
+    int hub = address(2, 2);
+    int target = address(3, 2);
+    int bound = plusarg("bound", 15 + 2 + 1);
+    int out_end;
+    int stream = plusarg("packets", 120);
+    int unsigned longest = 0, escape_flits, first_flits;
+    bit [5:0] live_sender;
+    kz_tb_packet escapes[$];
+    kz_tb_packet packet;
+
+    env.threshold = 0;
+    env.hop_budget = 2;
+    start();
+    env.set_gaps(0);
+    env.set_ready(100);
+    env.net.fail[env.link_end(env.index(source), kz_pkg::PortYPlus)] = 1'b1;
+    env.net.fail[env.link_end(env.index(source), kz_pkg::PortYMinus)] = 1'b1;
+    env.net.fail[env.link_end(env.index(turn), kz_pkg::PortYMinus)] = 1'b1;
+    env.net.fail[env.link_end(env.index(sender), kz_pkg::PortXPlus)] = 1'b1;
+    env.net.fail[env.link_end(env.index(sender), kz_pkg::PortXMinus)] = 1'b1;
+    env.wait_cycles(20);
+    live_sender = 6'(1 << (kz_pkg::PortYPlus - 1)) | 6'(1 << (kz_pkg::PortYMinus - 1));
+    if (env.model.escape_ports(sender, hub, 1'b0, live_sender) != 6'(1 << (kz_pkg::PortYPlus - 1)))
+      kz_tb_pkg::tb_error($sformatf("adaptive_under_escape: escape ports %06b at %03h toward %03h, expected Y+ alone",
+                                    env.model.escape_ports(sender, hub, 1'b0, live_sender), sender, hub));
+
+    // The escape stream, then the adaptive packet once it runs
+    repeat (stream) escapes.push_back(env.send(env.index(source), hub, 5));
+    env.wait_cycles(200);
+    out_end = env.link_end(env.index(hub), kz_pkg::PortXPlus);
+    first_flits = env.net.flits[env.link_end(env.index(sender), kz_pkg::PortYPlus)];
+    packet = env.send(env.index(sender), target, 9);
+    scoreboard.flit_watch_id = packet.id;
+    scoreboard.flit_watch_end = out_end;
+    scoreboard.flit_watch_cycles.delete();
+    wait_finished(packet, 2000);
+    escape_flits = env.net.flits[env.link_end(env.index(sender), kz_pkg::PortYPlus)] - first_flits - 9;
+    for (int k = 1; k < scoreboard.flit_watch_cycles.size(); k++)
+      if (scoreboard.flit_watch_cycles[k] - scoreboard.flit_watch_cycles[k-1] > longest)
+        longest = scoreboard.flit_watch_cycles[k] - scoreboard.flit_watch_cycles[k-1];
+    $display("RESULT adaptive_under_escape longest_wait %0d bound %0d flits %0d path%s escape_flits_beside %0d",
+             longest, bound, scoreboard.flit_watch_cycles.size(), path_text(packet.path),
+             escape_flits);
+    if (packet.path.size() != 3 || packet.path[1] != hub || packet.lanes[1] != int'(kz_pkg::LaneAdaptive))
+      kz_tb_pkg::tb_error($sformatf("adaptive_under_escape: %s took%s", packet.describe(),
+                                    path_text(packet.path)));
+    if (scoreboard.flit_watch_cycles.size() != 9)
+      kz_tb_pkg::tb_error($sformatf("adaptive_under_escape: %0d of 9 flits seen leaving %03h",
+                                    scoreboard.flit_watch_cycles.size(), hub));
+    if (longest > bound)
+      kz_tb_pkg::tb_error($sformatf("adaptive_under_escape: flits %0d cycles apart at %03h, bound %0d",
+                                    longest, hub, bound));
+    foreach (escapes[k])
+      if (escapes[k].recovered_at != sender && escapes[k].state == PacketDelivered)
+        kz_tb_pkg::tb_error($sformatf("adaptive_under_escape: %s was recovered at %03h",
+                                      escapes[k].describe(), escapes[k].recovered_at));
+    scoreboard.flit_watch_end = -1;
+    env.drain(20000);
+    env.net.fail[env.link_end(env.index(source), kz_pkg::PortYPlus)] = 1'b0;
+    env.net.fail[env.link_end(env.index(source), kz_pkg::PortYMinus)] = 1'b0;
+    env.net.fail[env.link_end(env.index(turn), kz_pkg::PortYMinus)] = 1'b0;
+    env.net.fail[env.link_end(env.index(sender), kz_pkg::PortXPlus)] = 1'b0;
+    env.net.fail[env.link_end(env.index(sender), kz_pkg::PortXMinus)] = 1'b0;
+    env.wait_links();
+    env.finish_traffic(5000);
   endtask
 endclass

@@ -1,8 +1,8 @@
 // Separable input-first switch allocation
 //
 // Each input port first picks one requesting lane: control over escape over
-// adaptive, except that an adaptive request passed over for 15 cycles in a row
-// is picked in the next one. Each output port then grants one input round-robin,
+// adaptive, except that an adaptive request that went 15 cycles without a grant
+// is picked from the next one on. Each output port then grants one input round-robin,
 // and a firm request (the input VC holds its output VC) always beats a
 // speculative head, whose grant stands only if VC allocation granted it too.
 // The winner's crossbar setting is registered for the next cycle. A draining
@@ -27,6 +27,11 @@ module kz_sw_alloc
   localparam int unsigned FairnessCycles = 16;
   localparam int unsigned WaitWidth = $clog2(FairnessCycles);
   localparam logic [WaitWidth-1:0] WaitLimit = WaitWidth'(FairnessCycles - 1);
+
+  // A firm adaptive request that keeps its target is granted within this many
+  // cycles: passed over until the count reaches the limit, then at most one
+  // turn of each other input at the output's round-robin
+  localparam int unsigned FirmGrantCycles = FairnessCycles + NumPorts - 1;
 
   // Route fields the crossbar and output port need for a head, and the drain
   // flag of the lane
@@ -217,16 +222,21 @@ module kz_sw_alloc
 
   assign xbar_sel_o = xbar_sel_q;
 
-  // Adaptive fairness
+  // Adaptive fairness. A firm adaptive request counts every cycle without a
+  // grant, offered or not, and at the limit it keeps the input's choice until
+  // the output's round-robin reaches it. A speculative head starts again once it
+  // is offered, because it can lose VC allocation to other heads for as long as
+  // they come, and the escape lane must not wait behind it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wait_q <= '0;
     end else begin
       for (int unsigned port = 0; port < NumPorts; port++) begin
-        if (request_i[port][LaneAdaptive] && !choice[port][LaneAdaptive]) begin
-          wait_q[port] <= wait_q[port] + 1'b1;
-        end else begin
+        if (!request_i[port][LaneAdaptive] || grant_o[port][LaneAdaptive] ||
+            (choice[port][LaneAdaptive] && speculative_i[port][LaneAdaptive])) begin
           wait_q[port] <= '0;
+        end else if (wait_q[port] != WaitLimit) begin
+          wait_q[port] <= wait_q[port] + 1'b1;
         end
       end
     end
@@ -235,6 +245,21 @@ module kz_sw_alloc
   // Assertions
 `ifndef SYNTHESIS
   for (genvar port = 0; port < NumPorts; port++) begin : g_assert_in
+    logic       firm_adaptive;
+    logic [4:0] firm_wait_q;
+
+    assign firm_adaptive = request_i[port][LaneAdaptive] && !speculative_i[port][LaneAdaptive];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        firm_wait_q <= '0;
+      end else if (firm_adaptive && !grant_o[port][LaneAdaptive]) begin
+        firm_wait_q <= firm_wait_q + 5'd1;
+      end else begin
+        firm_wait_q <= '0;
+      end
+    end
+
     a_choice_onehot :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(choice[port]));
     a_choice_requested :
@@ -248,6 +273,9 @@ module kz_sw_alloc
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       request_i[port][LaneAdaptive] && wait_q[port] == WaitLimit
       |-> choice[port][LaneAdaptive]);
+    a_firm_adaptive_granted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(firm_wait_q) < FirmGrantCycles);
     a_speculative_allocated :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       in_granted[port] && in_speculative[port] |-> in_allocated[port]);

@@ -7,6 +7,8 @@ module tb_allocator;
   localparam int unsigned RandomCycles = 4000;
   localparam int unsigned DrainCycles = 4000;
   localparam int unsigned FairnessCycles = 16;
+  // An output has three lanes, so at most two other inputs hold one of them
+  localparam int unsigned FirmAdaptiveBound = FairnessCycles + 2;
   localparam int unsigned MaxCount = (1 << ThresholdWidth) - 1;
   localparam int None = -1;
   localparam int MaxDepth = 16;
@@ -89,6 +91,7 @@ module tb_allocator;
   threshold_t previous_threshold;
   int upper_wait[NumPorts];
   int lower_wait[NumPorts];
+  int firm_wait[NumPorts];
 
   // Grants of the previous cycle, judged against the registered selection
   bit previous_valid[NumPorts];
@@ -322,6 +325,7 @@ module tb_allocator;
       live_delay[port] = 0;
       upper_wait[port] = 0;
       lower_wait[port] = 0;
+      firm_wait[port] = 0;
       previous_valid[port] = 1'b0;
       previous_live[port] = 1'b1;
       previous_drain[port] = 1'b0;
@@ -678,6 +682,16 @@ module tb_allocator;
           (!front[port][LaneAdaptive].head || front[port][LaneAdaptive].routed);
       upper_wait[port] = (possible_adaptive && !grant[port][LaneAdaptive]) ?
           upper_wait[port] + 1 : 0;
+      // A body flit that keeps its credit is granted within the bound
+      if (surely_requests(port, LaneAdaptive) && !grant[port][LaneAdaptive]) begin
+        firm_wait[port]++;
+        if (firm_wait[port] >= FirmAdaptiveBound) begin
+          fail($sformatf("input %0d adaptive body not granted in %0d cycles", port,
+                         firm_wait[port]));
+        end
+      end else begin
+        firm_wait[port] = 0;
+      end
       if (surely_requests(
           port, LaneAdaptive
         ) && grant[port] != '0 && !grant[port][LaneAdaptive]) begin
@@ -1124,6 +1138,56 @@ module tb_allocator;
     end
     if (!model_empty()) begin
       fail("recovered packet did not leave on the escape lane");
+    end
+  endtask
+
+  // An adaptive packet holds output 3 while its own input streams escape flits
+  // to output 2, input 0 streams escape flits to output 3 and input 2 sends
+  // control flits there. Each of its body flits must be granted within the
+  // bound in every phase of the others, because its turn is kept until the
+  // output's round-robin reaches it.
+  task automatic test_firm_adaptive_bound();
+    int longest;
+    longest = 0;
+    for (int shift = 0; shift < 4; shift++) begin
+      int last;
+      int flits;
+      rng = new(110 + shift);
+      reset_dut();
+      quiet_settings();
+      threshold_setting = threshold_t'(0);
+      for (int i = 0; i < 24; i++) begin
+        push_packet(1, LaneEscape, 9, escape_to(port_mask_t'(1 << 2)), 0);
+        push_packet(0, LaneEscape, 9, escape_to(port_mask_t'(1 << 3)), 0);
+      end
+      repeat (shift + 2) run_cycle();
+      push_packet(1, LaneAdaptive, 9, adaptive_to(port_mask_t'(1 << 3)), 0);
+      last = None;
+      flits = 0;
+      for (int i = 0; i < 400 && flits < 9; i++) begin
+        if (queue[2][LaneControl].size() < 2) begin
+          kz_route_t route;
+          route = escape_to(port_mask_t'(1 << 3));
+          route.lane = LaneControl;
+          push_packet(2, LaneControl, 1, route, 0);
+        end
+        run_cycle();
+        if (seen_grant[1][LaneAdaptive]) begin
+          if (last != None && cycle - last > longest) begin
+            longest = cycle - last;
+          end
+          last = cycle;
+          flits++;
+        end
+      end
+      if (flits != 9) begin
+        fail($sformatf("phase %0d: %0d of 9 adaptive flits granted in 400 cycles", shift, flits));
+      end
+    end
+    $display("firm adaptive: longest gap between flits %0d cycles, bound %0d", longest,
+             FirmAdaptiveBound);
+    if (longest > FirmAdaptiveBound) begin
+      fail($sformatf("adaptive flits %0d cycles apart, bound %0d", longest, FirmAdaptiveBound));
     end
   endtask
 
@@ -1782,6 +1846,7 @@ module tb_allocator;
     test_threshold_with_grant();
     test_recovery_release();
     test_fairness();
+    test_firm_adaptive_bound();
     test_credit_choice();
     test_local_not_counted();
     test_drop_after_head();

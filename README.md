@@ -255,9 +255,6 @@ Missed targets and checks not run in full:
 
 Defects and weaknesses:
 
-- An adaptive packet that holds an output lane is offered to its input port's
-  switch arbiter once every 16 cycles against escape and control traffic, and
-  whether the output's round-robin always serves it has not been examined.
 - No finite worst-case reinjection storage follows from the router alone,
   because ejection does not wait for the user. The specification states the
   rule the user must follow instead (accept egress regardless of ingress, size
