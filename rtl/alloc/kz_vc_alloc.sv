@@ -390,6 +390,31 @@ module kz_vc_alloc
     end
   end
 
+  // Holders of each output VC, for the assertions and the proofs. A proof may
+  // build with SYNTHESIS set, so either guard defines them.
+`ifndef SYNTHESIS
+`define KZ_VC_ALLOC_HOLDERS
+`elsif FORMAL
+`define KZ_VC_ALLOC_HOLDERS
+`endif
+
+`ifdef KZ_VC_ALLOC_HOLDERS
+  logic [NumPorts-1:0][NumLanes-1:0][NumPorts*NumLanes-1:0] holders;
+
+  always_comb begin
+    for (int unsigned out = 0; out < NumPorts; out++) begin
+      for (int unsigned out_lane = 0; out_lane < NumLanes; out_lane++) begin
+        for (int unsigned port = 0; port < NumPorts; port++) begin
+          for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+            holders[out][out_lane][port*NumLanes+lane] = held_vc_q[port][lane][out][out_lane];
+          end
+        end
+      end
+    end
+  end
+`undef KZ_VC_ALLOC_HOLDERS
+`endif
+
   // Assertions
 `ifndef SYNTHESIS
   for (genvar port = 0; port < NumPorts; port++) begin : g_assert_in
@@ -455,19 +480,11 @@ module kz_vc_alloc
 
   for (genvar out = 0; out < NumPorts; out++) begin : g_assert_out
     for (genvar out_lane = 0; out_lane < NumLanes; out_lane++) begin : g_lane
-      logic [NumPorts*NumLanes-1:0] holders;
-      always_comb begin
-        for (int unsigned port = 0; port < NumPorts; port++) begin
-          for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-            holders[port*NumLanes+lane] = held_vc_q[port][lane][out][out_lane];
-          end
-        end
-      end
       a_single_owner :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(holders));
+      assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(holders[out][out_lane]));
       a_busy_tracks_owner :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        busy_q[out][out_lane] == (holders != '0));
+        busy_q[out][out_lane] == (holders[out][out_lane] != '0));
       a_no_set_and_clear :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(busy_set[out][out_lane] && busy_clear[out][out_lane]));
@@ -493,19 +510,11 @@ module kz_vc_alloc
 
   for (genvar out = 0; out < NumPorts; out++) begin : g_formal_out
     for (genvar out_lane = 0; out_lane < NumLanes; out_lane++) begin : g_lane
-      logic [NumPorts*NumLanes-1:0] holders;
-      always_comb begin
-        for (int unsigned port = 0; port < NumPorts; port++) begin
-          for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-            holders[port*NumLanes+lane] = held_vc_q[port][lane][out][out_lane];
-          end
-        end
-      end
-
       always_comb begin
         if (rst_ni) begin
-          f_single_owner : assert ((holders & (holders - 1'b1)) == '0);
-          f_busy_tracks_owner : assert (busy_q[out][out_lane] == (holders != '0));
+          f_single_owner :
+          assert ((holders[out][out_lane] & (holders[out][out_lane] - 1'b1)) == '0);
+          f_busy_tracks_owner : assert (busy_q[out][out_lane] == (holders[out][out_lane] != '0));
         end
       end
     end
