@@ -19,7 +19,9 @@ DEFINES_norelay := +define+KZ_CONTROL_RELAY=0
 .PHONY: all ci lint elab test test-unit test-net mutants formal synth model pnr clean
 all: lint elab test
 
-# What CI runs: every check, then one summary of the test and mutant results
+# What CI runs: every check, then one summary that counts the unit and network test
+# results of the simulator and of Verilator and the coverage, mutant and formal
+# verdicts. Lint and the synthesis lint stop make on a failure instead.
 ci: $(BUILD_DIR)/results/coverage.result mutants formal lint elab test-unit test-net
 	$(KZ_ROOT)/dv/bin/summarize $(BUILD_DIR)/results $(KZ_ROOT)/dv/known_failures.txt
 

@@ -7,10 +7,12 @@ depth 14
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -f kz_router.f kz_reconfig_checker.sv reconfig_formal.sv --top reconfig_formal
+read_slang -D SYNTHESIS -D FORMAL -f kz_router.f kz_reconfig_narrow_pkg.sv kz_reconfig_checker.sv kz_reconfig_env.sv reconfig_formal.sv --top reconfig_formal
 prep -top reconfig_formal
 
 [files]
 ../../rtl/kz_router.f
+../../dv/unit/reconfig/kz_reconfig_narrow_pkg.sv
 ../../dv/unit/reconfig/kz_reconfig_checker.sv
+../../dv/unit/reconfig/kz_reconfig_env.sv
 reconfig_formal.sv

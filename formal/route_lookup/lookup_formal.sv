@@ -2,21 +2,9 @@
 // only that bank, with the epoch it was bound by
 module lookup_formal
   import kz_pkg::*;
+  import kz_reconfig_narrow_pkg::*;
 #(
-  localparam kz_cfg_t Cfg = '{
-    AdaptiveDepth: 16,
-    EscapeDepth: 10,
-    ControlDepth: 1,
-    EgressAdaptiveDepth: 16,
-    EgressEscapeDepth: 10,
-    LinkHoldCycles: 32,
-    LinkSettleCycles: 16,
-    MailboxDepth: 4,
-    EventDepth: 16,
-    BankEventBits: 4,
-    DetourTable: 1'b1,
-    ControlRelay: 1'b1
-  },
+  localparam kz_cfg_t Cfg = NarrowCfg,
   localparam int unsigned WordWidth = 2 * entry_width(Cfg),
   localparam int unsigned WordAddrWidth = TableIndexWidth - 1,
   localparam int unsigned NumCounted = 2
@@ -41,61 +29,27 @@ module lookup_formal
 );
 
   // Bank controller, two ports counting
-  kz_resident_delta_t [2*NumPorts-1:0] count;
   kz_cfg_rsp_t cfg_rsp;
   kz_bank_t [NumBanks-1:0] bank;
-  logic region;
-  epoch_t current_epoch;
   kz_drain_status_t [NumBanks-1:0] drain;
-  logic change;
-  logic [NumBanks-1:0] cfg_ram_en;
-  logic [NumBanks-1:0] cfg_ram_we;
-  logic [NumBanks-1:0][WordAddrWidth-1:0] cfg_ram_addr;
-  logic [NumBanks-1:0][WordWidth-1:0] cfg_ram_wdata;
-  logic bitmap_we;
-  logic [BitmapIndexWidth-1:0] bitmap_word;
-  logic [BitmapWordWidth-1:0] bitmap_wdata;
 
-  always_comb begin
-    count = '0;
-    count[NumCounted-1:0] = delta_i;
-  end
-
-  kz_reconfig_ctrl #(
-    .Cfg(Cfg)
-  ) u_ctrl (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .enable_i       (enable_i),
-    .count_i        (count),
-    .cfg_req_i      (cfg_req_i),
-    .cfg_rsp_o      (cfg_rsp),
-    .bank_o         (bank),
-    .region_o       (region),
-    .current_epoch_o(current_epoch),
-    .drain_o        (drain),
-    .change_o       (change),
-    .ram_en_o       (cfg_ram_en),
-    .ram_we_o       (cfg_ram_we),
-    .ram_addr_o     (cfg_ram_addr),
-    .ram_wdata_o    (cfg_ram_wdata),
-    .ram_rdata_i    (cfg_rdata_i),
-    .bitmap_we_o    (bitmap_we),
-    .bitmap_word_o  (bitmap_word),
-    .bitmap_wdata_o (bitmap_wdata),
-    .bitmap_rdata_i (bitmap_rdata_i)
-  );
-
-  kz_reconfig_checker #(
-    .EventBits(Cfg.BankEventBits)
-  ) u_checker (
+  kz_reconfig_env #(
+    .NumCounted(NumCounted)
+  ) u_env (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
-    .count_i       (count),
+    .enable_i      (enable_i),
+    .delta_i       (delta_i),
     .cfg_req_i     (cfg_req_i),
     .cfg_rsp_o     (cfg_rsp),
     .bank_o        (bank),
     .drain_o       (drain),
+    .ram_en_o      (),
+    .ram_we_o      (),
+    .ram_addr_o    (),
+    .ram_wdata_o   (),
+    .ram_rdata_i   (cfg_rdata_i),
+    .bitmap_rdata_i(bitmap_rdata_i),
     .window_start_i(window_start_i)
   );
 
@@ -153,9 +107,9 @@ module lookup_formal
 
   for (genvar b = 0; b < NumBanks; b++) begin : g_match
     assign epoch_match[b] = bank[b].state != BankFree && bank[b].epoch == bind_epoch_i;
-    assign bank_inc[b] = u_checker.g_bank[b].inc_total;
-    assign bank_after[b] = u_checker.g_bank[b].count_q + u_checker.g_bank[b].inc_total
-        - u_checker.g_bank[b].dec_total;
+    assign bank_inc[b] = u_env.u_checker.g_bank[b].inc_total;
+    assign bank_after[b] = u_env.u_checker.g_bank[b].count_q +
+        u_env.u_checker.g_bank[b].inc_total - u_env.u_checker.g_bank[b].dec_total;
   end
 
   assign bind_bank = epoch_match[1];
@@ -229,40 +183,40 @@ module lookup_formal
   for (genvar b = 0; b < NumBanks; b++) begin : g_invariant
     logic [Cfg.BankEventBits-1:0] moves;
 
-    assign moves = Cfg.BankEventBits'(drain[b].events - u_checker.g_bank[b].first_events_q);
+    assign moves = Cfg.BankEventBits'(drain[b].events - u_env.u_checker.g_bank[b].first_events_q);
 
     h_inc_stage :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_ctrl.inc_sum_q[b] == ResidentWidth'(u_checker.g_bank[b].prev_inc_q));
+      u_env.u_ctrl.inc_sum_q[b] == ResidentWidth'(u_env.u_checker.g_bank[b].prev_inc_q));
     h_dec_stage :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_ctrl.dec_sum_q[b] == ResidentWidth'(u_checker.g_bank[b].prev_dec_q));
+      u_env.u_ctrl.dec_sum_q[b] == ResidentWidth'(u_env.u_checker.g_bank[b].prev_dec_q));
     h_moved_stage :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_ctrl.moved_q[b] == u_checker.g_bank[b].prev_moved_q);
+      u_env.u_ctrl.moved_q[b] == u_env.u_checker.g_bank[b].prev_moved_q);
     h_moved_sum :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_checker.g_bank[b].prev_moved_q
-        == (u_checker.g_bank[b].prev_inc_q != '0 || u_checker.g_bank[b].prev_dec_q != '0));
+      u_env.u_checker.g_bank[b].prev_moved_q == (u_env.u_checker.g_bank[b].prev_inc_q != '0 ||
+        u_env.u_checker.g_bank[b].prev_dec_q != '0));
     h_count :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_checker.g_bank[b].count_q == u_checker.g_bank[b].view_q
-        + u_checker.g_bank[b].prev_inc_q - u_checker.g_bank[b].prev_dec_q);
+      u_env.u_checker.g_bank[b].count_q == u_env.u_checker.g_bank[b].view_q
+        + u_env.u_checker.g_bank[b].prev_inc_q - u_env.u_checker.g_bank[b].prev_dec_q);
     h_view_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_checker.g_bank[b].view_q <= 9'd255 && u_checker.g_bank[b].count_q <= 9'd255);
+      u_env.u_checker.g_bank[b].view_q <= 9'd255 && u_env.u_checker.g_bank[b].count_q <= 9'd255);
     h_window_moves :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !u_checker.g_bank[b].window_q || u_checker.g_bank[b].distance_q == Wrap
-        || (u_checker.g_bank[b].changed_q ? moves != '0
-            && (Cfg.BankEventBits + 1)'(moves) <= u_checker.g_bank[b].distance_q : moves == '0));
+      !u_env.u_checker.g_bank[b].window_q || u_env.u_checker.g_bank[b].distance_q == Wrap
+        || (u_env.u_checker.g_bank[b].changed_q ? moves != '0
+            && (Cfg.BankEventBits + 1)'(moves) <= u_env.u_checker.g_bank[b].distance_q : moves == '0));
     h_window_distance :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !u_checker.g_bank[b].window_q || (u_checker.g_bank[b].distance_q != '0
-        && u_checker.g_bank[b].distance_q <= Wrap));
+      !u_env.u_checker.g_bank[b].window_q || (u_env.u_checker.g_bank[b].distance_q != '0
+        && u_env.u_checker.g_bank[b].distance_q <= Wrap));
     h_held_counted :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(held_q && held_bank_q == 1'(b)) || u_checker.g_bank[b].count_q != '0);
+      !(held_q && held_bank_q == 1'(b)) || u_env.u_checker.g_bank[b].count_q != '0);
   end
 
 endmodule

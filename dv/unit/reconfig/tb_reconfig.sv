@@ -2,23 +2,9 @@
 // reference model
 module tb_reconfig;
   import kz_pkg::*;
+  import kz_reconfig_narrow_pkg::*;
 
   localparam kz_cfg_t Cfg = KzDefaultCfg;
-  localparam int unsigned NarrowBits = 4;
-  localparam kz_cfg_t NarrowCfg = '{
-    AdaptiveDepth: Cfg.AdaptiveDepth,
-    EscapeDepth: Cfg.EscapeDepth,
-    ControlDepth: Cfg.ControlDepth,
-    EgressAdaptiveDepth: Cfg.EgressAdaptiveDepth,
-    EgressEscapeDepth: Cfg.EgressEscapeDepth,
-    LinkHoldCycles: Cfg.LinkHoldCycles,
-    LinkSettleCycles: Cfg.LinkSettleCycles,
-    MailboxDepth: Cfg.MailboxDepth,
-    EventDepth: Cfg.EventDepth,
-    BankEventBits: NarrowBits,
-    DetourTable: Cfg.DetourTable,
-    ControlRelay: Cfg.ControlRelay
-  };
   localparam int unsigned EntryWidth = entry_width(Cfg);
   localparam int unsigned WordWidth = 2 * EntryWidth;
   localparam int unsigned WordAddrWidth = TableIndexWidth - 1;
@@ -388,10 +374,10 @@ module tb_reconfig;
     // Outside it, it must act as the full-width one, which is checked above.
     for (int b = 0; b < NumBanks; b++) begin
       if (narrow_drain[b].resident !== ResidentWidth'(view_resident[b]) ||
-          narrow_drain[b].events !== BankEventWidth'(view_events[b] % (1 << NarrowBits))) begin
+          narrow_drain[b].events !== BankEventWidth'(view_events[b] % (1 << NarrowEventBits))) begin
         $error("bank %0d narrow drain view: resident %0d events %0d, want %0d %0d", b,
                narrow_drain[b].resident, narrow_drain[b].events, view_resident[b],
-               view_events[b] % (1 << NarrowBits));
+               view_events[b] % (1 << NarrowEventBits));
         errors++;
       end
     end
@@ -407,7 +393,7 @@ module tb_reconfig;
       $error("narrow controller differs outside its event counter");
       errors++;
     end
-    if (view_events[0] >= (1 << NarrowBits) || view_events[1] >= (1 << NarrowBits)) begin
+    if (view_events[0] >= (1 << NarrowEventBits) || view_events[1] >= (1 << NarrowEventBits)) begin
       seen[SeenNarrowWrap]++;
     end
 
@@ -692,16 +678,16 @@ module tb_reconfig;
     narrow_drained = first_narrow.resident == '0 && second_narrow.resident == '0 &&
         first_narrow.events == second_narrow.events;
     want_full = changes % (1 << BankEventWidth) == 0;
-    want_narrow = changes % (1 << NarrowBits) == 0;
+    want_narrow = changes % (1 << NarrowEventBits) == 0;
     $display("drain check, reads %0d cycles apart, %0d changes: %0d-bit counter %s, %0d-bit %s",
              distance, changes, BankEventWidth, full_drained ? "drained" : "not drained",
-             NarrowBits, narrow_drained ? "drained" : "not drained");
+             NarrowEventBits, narrow_drained ? "drained" : "not drained");
     if (full_drained != want_full || narrow_drained != want_narrow) begin
       $error("drain check: drained %b %b, want %b %b", full_drained, narrow_drained, want_full,
              want_narrow);
       errors++;
     end
-    if (distance < (1 << NarrowBits) && changes != 0 && narrow_drained) begin
+    if (distance < (1 << NarrowEventBits) && changes != 0 && narrow_drained) begin
       $error("drain check passed after %0d changes with reads %0d cycles apart", changes,
              distance);
       errors++;
@@ -924,14 +910,14 @@ module tb_reconfig;
     do_op(CfgBankCmd, 1'b0, 0, bank_cmd(BankCmdCommit, 1'b0, 4'd0, 1'b0), rsp);
     expect_state(0, BankDraining);
     drain_check(15, 0);
-    for (int unsigned changes = 2; changes < (1 << NarrowBits); changes += 2) begin
-      drain_check((1 << NarrowBits) - 1, changes);
+    for (int unsigned changes = 2; changes < (1 << NarrowEventBits); changes += 2) begin
+      drain_check((1 << NarrowEventBits) - 1, changes);
     end
-    drain_check(1 << NarrowBits, (1 << NarrowBits) - 2);
-    drain_check(1 << NarrowBits, 1 << NarrowBits);
-    drain_check((1 << NarrowBits) + 4, 1 << NarrowBits);
-    drain_check((1 << NarrowBits) + 4, (1 << NarrowBits) + 2);
-    drain_check(3 << NarrowBits, 2 << NarrowBits);
+    drain_check(1 << NarrowEventBits, (1 << NarrowEventBits) - 2);
+    drain_check(1 << NarrowEventBits, 1 << NarrowEventBits);
+    drain_check((1 << NarrowEventBits) + 4, 1 << NarrowEventBits);
+    drain_check((1 << NarrowEventBits) + 4, (1 << NarrowEventBits) + 2);
+    drain_check(3 << NarrowEventBits, 2 << NarrowEventBits);
 
     // Random operations and deltas, resets now and then, some in the middle of an operation
     for (int round = 0; round < 40; round++) begin
