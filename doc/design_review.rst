@@ -269,7 +269,7 @@ requirements and the changed documents.
        new tables with a live port reach it, a minimal parked head included.
      - Network tests ``region_head_link_back`` (the dropped port comes back)
        and ``region_head_commit`` (firmware commits new tables from the fault
-       report while the port stays down), both with a threshold of 0; lookup
+       report while the port stays down), both with a threshold of 0. Lookup
        unit test ``unit_route_lookup`` (parked detour answers) and allocator
        unit test ``unit_allocator`` (handback of parked heads after a commit
        or a link rise).

@@ -223,7 +223,7 @@ cycle in which it is valid, counted as in the pipeline table.
        packet was made with none of its ports live
    * - ``commit``
      - ``kz_reconfig_ctrl`` to allocator
-     - registered, one cycle in the cycle after an accepted commit
+     - registered, high for one cycle after an accepted commit
    * - ``grant``, ``recover``, ``timeout``
      - allocator to input port
      - combinational in the allocation cycle (cycle 2). A timeout does not
@@ -1069,7 +1069,8 @@ all simulations.
        VC outside a rescan cycle
    * - ``kz_sw_alloc``
      - one chosen lane that requests, one target, adaptive chosen at the
-       fairness limit, a firm adaptive request granted within 22 cycles, speculative grant only with VC allocation, firm requests
+       fairness limit, a firm adaptive request granted within 22 cycles,
+       speculative grant only with VC allocation, firm requests
        first, one winner per output, drained grants firm and without a credit
    * - ``kz_deadlock_detector``
      - no release with a grant, release only of a blocked head, release

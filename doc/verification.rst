@@ -288,7 +288,9 @@ Formal proofs and mutants
 ``make formal`` proves the properties that simulation checks least well
 (ordering, exclusive ownership, nothing lost or duplicated, progress within a
 bound) with SymbiYosys at small sizes, and each proven property is also a
-concurrent assertion that the simulator runs.
+concurrent assertion that the simulator runs. ``make mutants`` applies each
+one-line fault of the mutant table to a copy of the RTL and runs the test named
+in its row, which must fail for the mutant to count as killed.
 
 The adaptive fairness of the switch allocator is proved on the switch allocator
 alone (job ``allocator/fairness``). A firm adaptive request that keeps its
@@ -302,6 +304,4 @@ random phases and in a directed case. The network test
 one input port and reports the longest gap between its flits against 18. A
 single link cannot keep an escape lane requesting in every cycle, because the
 credit loop of the escape lane is longer than its 10 slots, so that test stays
-well inside the bound. ``make mutants`` applies each
-one-line fault of the mutant table to a copy of the RTL and runs the test named
-in its row, which must fail for the mutant to count as killed.
+well inside the bound.
