@@ -129,6 +129,7 @@ module kz_input_lane_harness
     .response_valid_i   (response_valid_i),
     .response_packet_i  (front_packet),
     .response_route_i   (response_route_i),
+    .response_parked_i  (1'b0),
     .recover_i          (recover_i),
     .reroute_i          (reroute_i),
     .timeout_i          (timeout_i),
