@@ -519,7 +519,7 @@ A request with no bank to read is granted at once without a RAM read and
 answered in cycle 2 with a fixed route. An unbound escape or control request
 and a recovery with no current bank get {``eject``, lost escape path, port 0,
 ``to_local``} on the request's lane (the escape lane for a recovery), unbound.
-A detour request with no current bank gets an empty route.
+A detour request with no current bank gets an empty route and is parked.
 
 In cycle 2 the read word's half is selected by destination bit 0, the dead-node
 bit of the destination is read from the bitmap, and the route is formed from
