@@ -719,6 +719,7 @@ class kz_tb_tests;
              env.count * cycles / (end_time - begin_time));
     env.finish_traffic(20000);
   endtask
+
   // An adaptive packet crosses S on the same input port as a saturating escape
   // stream. Packets from A to S go X+ to B, Y+ to C, and are recovered at C by a
   // hop budget of 2, so they reach S on the escape lane of its Y- port at the

@@ -1248,6 +1248,7 @@ class kz_tb_tests_epoch extends kz_tb_tests;
     fw.epoch = (fw.epoch + 1) % 16;
     finish_epoch(20000, 0);
   endtask
+
   // A head inside a fault region whose detour set loses its last live port for
   // good leaves once firmware commits tables that give it a live port, with
   // recovery off. In the worked example at fault distance 1, node 5's Y- link

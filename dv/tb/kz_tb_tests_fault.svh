@@ -702,6 +702,7 @@ class kz_tb_tests_fault extends kz_tb_tests;
     env.wait_links();
     finish_fault();
   endtask
+
   // A head inside a fault region whose detour set loses its last live port
   // leaves by that port once it comes back, with recovery off. This is the
   // worked example at fault distance 1, where node 5 detours toward node 4
