@@ -15,6 +15,7 @@ module kz_vc_alloc
   input  logic                                              rst_ni,
   input  kz_vc_front_t     [NumPorts-1:0][NumLanes-1:0]     front_i,
   input  logic             [NumPorts-1:0][NumLanes-1:0]     parked_i,
+  input  logic                                              rescan_i,
   input  kz_credit_state_t [NumPorts-1:0]                   credit_i,
   input  logic             [NumPorts-1:0][NumLanes-1:0]     credit_ready_i,
   input  logic             [NumPorts-1:0][NumLanes-1:0]     grant_i,
@@ -236,9 +237,9 @@ module kz_vc_alloc
   // Dead outputs, from registered state only. A head that has not been
   // switched cannot hold a credit on a dead output, so a reroute never meets a
   // grant. A head without a VC is rerouted once none of its ports is live. A
-  // parked route, made while no minimal port was live, and an empty detour set
-  // are left to wait for a link or for the deadlock detector instead, because
-  // route compute would give them the same set again.
+  // parked route, made while none of its ports was live, waits for a link
+  // instead, because route compute would give it the same set again, and is
+  // rerouted only in a rescan cycle after a link came up or a commit.
   always_comb begin
     for (int unsigned port = 0; port < NumPorts; port++) begin
       for (int unsigned lane = 0; lane < NumLanes; lane++) begin
@@ -246,13 +247,13 @@ module kz_vc_alloc
         head_shown[port][lane] = front_i[port][lane].valid && front_i[port][lane].head &&
             front_i[port][lane].routed;
         held_dead[port][lane] = (vc_port(held_vc_q[port][lane]) & ~out_live_i) != '0;
-        no_live_port = !front_i[port][lane].route.to_local && !parked_i[port][lane] &&
-            front_i[port][lane].route.ports != '0 &&
+        no_live_port = !front_i[port][lane].route.to_local &&
             (front_i[port][lane].route.ports & out_live_i) == '0;
         drain_set[port][lane] = held_q[port][lane] && started_q[port][lane] &&
             held_dead[port][lane];
         reroute[port][lane] = head_shown[port][lane] && !started_q[port][lane] &&
-            (held_q[port][lane] ? held_dead[port][lane] : no_live_port);
+            (held_q[port][lane] ? held_dead[port][lane] :
+             no_live_port && (!parked_i[port][lane] || rescan_i));
       end
     end
   end
@@ -389,6 +390,31 @@ module kz_vc_alloc
     end
   end
 
+  // Holders of each output VC, for the assertions and the proofs. A proof may
+  // build with SYNTHESIS set, so either guard defines them.
+`ifndef SYNTHESIS
+`define KZ_VC_ALLOC_HOLDERS
+`elsif FORMAL
+`define KZ_VC_ALLOC_HOLDERS
+`endif
+
+`ifdef KZ_VC_ALLOC_HOLDERS
+  logic [NumPorts-1:0][NumLanes-1:0][NumPorts*NumLanes-1:0] holders;
+
+  always_comb begin
+    for (int unsigned out = 0; out < NumPorts; out++) begin
+      for (int unsigned out_lane = 0; out_lane < NumLanes; out_lane++) begin
+        for (int unsigned port = 0; port < NumPorts; port++) begin
+          for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+            holders[out][out_lane][port*NumLanes+lane] = held_vc_q[port][lane][out][out_lane];
+          end
+        end
+      end
+    end
+  end
+`undef KZ_VC_ALLOC_HOLDERS
+`endif
+
   // Assertions
 `ifndef SYNTHESIS
   for (genvar port = 0; port < NumPorts; port++) begin : g_assert_in
@@ -445,7 +471,7 @@ module kz_vc_alloc
         $onehot0({reroute[port][lane], recover_i[port][lane], timeout_i[port][lane]}));
       a_parked_waits :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        parked_i[port][lane] && !held_q[port][lane] |-> !reroute[port][lane]);
+        parked_i[port][lane] && !held_q[port][lane] && !rescan_i |-> !reroute[port][lane]);
       a_pick_onehot :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         speculative[port][lane] |-> pick_single);
@@ -454,19 +480,11 @@ module kz_vc_alloc
 
   for (genvar out = 0; out < NumPorts; out++) begin : g_assert_out
     for (genvar out_lane = 0; out_lane < NumLanes; out_lane++) begin : g_lane
-      logic [NumPorts*NumLanes-1:0] holders;
-      always_comb begin
-        for (int unsigned port = 0; port < NumPorts; port++) begin
-          for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-            holders[port*NumLanes+lane] = held_vc_q[port][lane][out][out_lane];
-          end
-        end
-      end
       a_single_owner :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(holders));
+      assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(holders[out][out_lane]));
       a_busy_tracks_owner :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-        busy_q[out][out_lane] == (holders != '0));
+        busy_q[out][out_lane] == (holders[out][out_lane] != '0));
       a_no_set_and_clear :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(busy_set[out][out_lane] && busy_clear[out][out_lane]));
@@ -492,19 +510,11 @@ module kz_vc_alloc
 
   for (genvar out = 0; out < NumPorts; out++) begin : g_formal_out
     for (genvar out_lane = 0; out_lane < NumLanes; out_lane++) begin : g_lane
-      logic [NumPorts*NumLanes-1:0] holders;
-      always_comb begin
-        for (int unsigned port = 0; port < NumPorts; port++) begin
-          for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-            holders[port*NumLanes+lane] = held_vc_q[port][lane][out][out_lane];
-          end
-        end
-      end
-
       always_comb begin
         if (rst_ni) begin
-          f_single_owner : assert ((holders & (holders - 1'b1)) == '0);
-          f_busy_tracks_owner : assert (busy_q[out][out_lane] == (holders != '0));
+          f_single_owner :
+          assert ((holders[out][out_lane] & (holders[out][out_lane] - 1'b1)) == '0);
+          f_busy_tracks_owner : assert (busy_q[out][out_lane] == (holders[out][out_lane] != '0));
         end
       end
     end

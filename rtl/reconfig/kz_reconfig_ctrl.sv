@@ -20,6 +20,8 @@ module kz_reconfig_ctrl
   input  kz_cfg_req_t                                           cfg_req_i,
   output kz_cfg_rsp_t                                           cfg_rsp_o,
   output kz_bank_t    [        NumBanks-1:0]                    bank_o,
+  output kz_bank_t    [        NumBanks-1:0]                    bank_next_o,
+  output logic                                                  commit_o,
   output logic                                                  region_o,
   output epoch_t                                                current_epoch_o,
   output kz_drain_status_t [NumBanks-1:0]                       drain_o,
@@ -319,13 +321,15 @@ module kz_reconfig_ctrl
 
   // Current bank view, registered from the next bank state
   kz_bank_t [NumBanks-1:0] bank_next;
+  logic bank_cmd;
   logic region_d;
   epoch_t current_epoch_d;
   logic change_d;
   logic change_q;
+  logic commit_q;
 
-  assign bank_next = (state_q == StIdle && cfg_req_i.valid && cfg_req_i.op == CfgBankCmd)
-      ? cmd_bank_d : bank_q;
+  assign bank_cmd = state_q == StIdle && cfg_req_i.valid && cfg_req_i.op == CfgBankCmd;
+  assign bank_next = bank_cmd ? cmd_bank_d : bank_q;
 
   always_comb begin
     region_d = 1'b0;
@@ -345,16 +349,20 @@ module kz_reconfig_ctrl
       region_q <= 1'b0;
       current_epoch_q <= '0;
       change_q <= 1'b0;
+      commit_q <= 1'b0;
     end else begin
       region_q <= region_d;
       current_epoch_q <= current_epoch_d;
       change_q <= change_d;
+      commit_q <= bank_cmd && cmd == BankCmdCommit && !cmd_error;
     end
   end
 
   // Outputs
   assign cfg_rsp_o = rsp_q;
   assign bank_o = bank_q;
+  assign bank_next_o = bank_next;
+  assign commit_o = commit_q;
   assign region_o = region_q;
   assign current_epoch_o = current_epoch_q;
   assign ram_en_o = ram_en_q;

@@ -7,6 +7,8 @@ module tb_allocator;
   localparam int unsigned RandomCycles = 4000;
   localparam int unsigned DrainCycles = 4000;
   localparam int unsigned FairnessCycles = 16;
+  // An output has three lanes, so at most two other inputs hold one of them
+  localparam int unsigned FirmAdaptiveBound = FairnessCycles + 2;
   localparam int unsigned MaxCount = (1 << ThresholdWidth) - 1;
   localparam int None = -1;
   localparam int MaxDepth = 16;
@@ -34,6 +36,7 @@ module tb_allocator;
   logic [NumPorts-1:0][NumLanes-1:0] grant;
   logic [NumPorts-1:0][NumLanes-1:0] recover;
   logic epoch_change;
+  logic commit;
   logic [NumPorts-1:0][NumLanes-1:0] reroute;
   logic [NumPorts-1:0][NumLanes-1:0] timeout;
   port_mask_t out_live;
@@ -48,6 +51,7 @@ module tb_allocator;
     .rst_ni        (rst_n),
     .threshold_i   (threshold),
     .epoch_change_i(epoch_change),
+    .commit_i      (commit),
     .front_i       (front),
     .parked_i      (parked),
     .grant_o       (grant),
@@ -87,6 +91,7 @@ module tb_allocator;
   threshold_t previous_threshold;
   int upper_wait[NumPorts];
   int lower_wait[NumPorts];
+  int firm_wait[NumPorts];
 
   // Grants of the previous cycle, judged against the registered selection
   bit previous_valid[NumPorts];
@@ -102,6 +107,8 @@ module tb_allocator;
   threshold_t threshold_setting;
   bit change_setting;
   int change_permille;
+  bit commit_setting;
+  int commit_permille;
   int cycle;
   int next_id;
   int errors;
@@ -114,6 +121,10 @@ module tb_allocator;
   bit arrivals_on;
   kz_tb_common_pkg::kz_tb_random rng;
   bit trace;
+
+  // Rescan of parked heads, one cycle after a commit or a link rise
+  port_mask_t live_before;
+  bit rescan_now;
 
   // Observed in the last cycle, for directed checks
   logic [NumPorts-1:0][NumLanes-1:0] seen_grant;
@@ -251,10 +262,10 @@ module tb_allocator;
     return route;
   endfunction
 
-  // Route compute parks a minimal route made while none of its ports is live
+  // Route compute parks an adaptive route made while none of its ports is
+  // live, an empty detour set included
   function automatic bit parked_of(kz_route_t route);
-    return route.lane == LaneAdaptive && !route.to_local && route.ports != '0 &&
-        (route.ports & live_mask()) == '0;
+    return route.lane == LaneAdaptive && !route.to_local && (route.ports & live_mask()) == '0;
   endfunction
 
   function automatic void push_packet(int port, int lane, int length, kz_route_t route,
@@ -314,12 +325,15 @@ module tb_allocator;
       live_delay[port] = 0;
       upper_wait[port] = 0;
       lower_wait[port] = 0;
+      firm_wait[port] = 0;
       previous_valid[port] = 1'b0;
       previous_live[port] = 1'b1;
       previous_drain[port] = 1'b0;
     end
     previous_take = '0;
     previous_threshold = threshold;
+    live_before = '0;
+    rescan_now = 1'b0;
   endfunction
 
   // Front of one input VC, route bits are noise while not routed
@@ -365,6 +379,7 @@ module tb_allocator;
     end
     threshold = threshold_setting;
     epoch_change = change_setting;
+    commit = commit_setting;
   endfunction
 
   // Registered selection against last cycle's grants, then ownership
@@ -560,7 +575,8 @@ module tb_allocator;
   endfunction
 
   // A head that has not started and whose every candidate is down must go back
-  // to route compute, unless its route is parked or empty. One that holds a VC
+  // to route compute, unless its route is parked. A parked one goes back in the
+  // cycle after a link came up or a bank was committed. One that holds a VC
   // on a down output must too, and the model sees a VC only once its head is
   // switched, so there it checks that some candidate is down. An adaptive route
   // that never had a live candidate holds no VC.
@@ -575,7 +591,7 @@ module tb_allocator;
         value = front[port][lane];
         shown = value.valid && value.head && value.routed && !started[port][lane];
         all_down = shown && !value.route.to_local && (value.route.ports & live_mask()) == '0;
-        must = all_down && value.route.ports != '0 && !parked[port][lane];
+        must = all_down && (!parked[port][lane] || rescan_now);
         may = must || (shown && (candidates(value.route) & ~live_mask()) != '0 &&
             (value.route.lane != LaneAdaptive || live_seen[port][lane]));
         if (must && !reroute[port][lane]) begin
@@ -666,6 +682,16 @@ module tb_allocator;
           (!front[port][LaneAdaptive].head || front[port][LaneAdaptive].routed);
       upper_wait[port] = (possible_adaptive && !grant[port][LaneAdaptive]) ?
           upper_wait[port] + 1 : 0;
+      // A body flit that keeps its credit is granted within the bound
+      if (surely_requests(port, LaneAdaptive) && !grant[port][LaneAdaptive]) begin
+        firm_wait[port]++;
+        if (firm_wait[port] >= FirmAdaptiveBound) begin
+          fail($sformatf("input %0d adaptive body not granted in %0d cycles", port,
+                         firm_wait[port]));
+        end
+      end else begin
+        firm_wait[port] = 0;
+      end
       if (surely_requests(
           port, LaneAdaptive
         ) && grant[port] != '0 && !grant[port][LaneAdaptive]) begin
@@ -698,6 +724,8 @@ module tb_allocator;
     end
     previous_take = credit_take;
     previous_threshold = threshold;
+    rescan_now = commit || ((out_live & ~live_before) != '0);
+    live_before = out_live;
 
     // Blocked counters
     for (int port = 0; port < NumPorts; port++) begin
@@ -824,6 +852,7 @@ module tb_allocator;
     if (change_permille != 0 && int'(rng.next() % 1000) < change_permille) begin
       change_setting = !change_setting;
     end
+    commit_setting = commit_permille != 0 && int'(rng.next() % 1000) < commit_permille;
     cycle++;
     if (arrivals_on) begin
       random_arrivals();
@@ -863,6 +892,8 @@ module tb_allocator;
     arrivals_on = 1'b0;
     change_setting = 1'b0;
     change_permille = 0;
+    commit_setting = 1'b0;
+    commit_permille = 0;
     gap_percent = 0;
     toggle_permille = 0;
     return_min = 1;
@@ -887,6 +918,7 @@ module tb_allocator;
     rng = new(seed);
     reset_dut();
     change_permille = changes;
+    commit_permille = changes;
     threshold_setting = threshold_t'(new_threshold);
     arrivals_on = 1'b1;
     arrival_percent = arrivals;
@@ -908,6 +940,8 @@ module tb_allocator;
     toggle_permille = 0;
     change_permille = 0;
     change_setting = 1'b0;
+    commit_permille = 0;
+    commit_setting = 1'b0;
     gap_percent = 0;
     if (threshold_setting == '0) begin
       threshold_setting = threshold_t'(16);
@@ -1104,6 +1138,56 @@ module tb_allocator;
     end
     if (!model_empty()) begin
       fail("recovered packet did not leave on the escape lane");
+    end
+  endtask
+
+  // An adaptive packet holds output 3 while its own input streams escape flits
+  // to output 2, input 0 streams escape flits to output 3 and input 2 sends
+  // control flits there. Each of its body flits must be granted within the
+  // bound in every phase of the others, because its turn is kept until the
+  // output's round-robin reaches it.
+  task automatic test_firm_adaptive_bound();
+    int longest;
+    longest = 0;
+    for (int shift = 0; shift < 4; shift++) begin
+      int last;
+      int flits;
+      rng = new(110 + shift);
+      reset_dut();
+      quiet_settings();
+      threshold_setting = threshold_t'(0);
+      for (int i = 0; i < 24; i++) begin
+        push_packet(1, LaneEscape, 9, escape_to(port_mask_t'(1 << 2)), 0);
+        push_packet(0, LaneEscape, 9, escape_to(port_mask_t'(1 << 3)), 0);
+      end
+      repeat (shift + 2) run_cycle();
+      push_packet(1, LaneAdaptive, 9, adaptive_to(port_mask_t'(1 << 3)), 0);
+      last = None;
+      flits = 0;
+      for (int i = 0; i < 400 && flits < 9; i++) begin
+        if (queue[2][LaneControl].size() < 2) begin
+          kz_route_t route;
+          route = escape_to(port_mask_t'(1 << 3));
+          route.lane = LaneControl;
+          push_packet(2, LaneControl, 1, route, 0);
+        end
+        run_cycle();
+        if (seen_grant[1][LaneAdaptive]) begin
+          if (last != None && cycle - last > longest) begin
+            longest = cycle - last;
+          end
+          last = cycle;
+          flits++;
+        end
+      end
+      if (flits != 9) begin
+        fail($sformatf("phase %0d: %0d of 9 adaptive flits granted in 400 cycles", shift, flits));
+      end
+    end
+    $display("firm adaptive: longest gap between flits %0d cycles, bound %0d", longest,
+             FirmAdaptiveBound);
+    if (longest > FirmAdaptiveBound) begin
+      fail($sformatf("adaptive flits %0d cycles apart, bound %0d", longest, FirmAdaptiveBound));
     end
   endtask
 
@@ -1762,6 +1846,7 @@ module tb_allocator;
     test_threshold_with_grant();
     test_recovery_release();
     test_fairness();
+    test_firm_adaptive_bound();
     test_credit_choice();
     test_local_not_counted();
     test_drop_after_head();
