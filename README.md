@@ -87,12 +87,17 @@ The three builds are the full router, the build without the detour table
 
 ## Measured results
 
-Every figure below was measured on the RTL of this release, and each names the
-make target that measured it, with one exception: the `make synth` rows come
-from the RTL just before the bank event counter's width became a field of the
-configuration struct, a change that leaves the shipped 24-bit counter as it
-was. Simulation figures are from the team simulator with fixed seeds, on 4x4x1
-(z links absent) or 4x4x4 as stated.
+Each figure below names the make target that measured it. After release 1.0
+the router gained three changes: a parked route for heads whose route has no
+live port, routed again after a link rise or a commit (design review E2), a
+fairness bound for adaptive packets that hold an output lane, and a registered
+bank-state compare at the input ports. The zero-load latency rows, the synthesis,
+formal proof and mutant rows and the network tests named with `make test-net`
+were run on the current tree, where every test of `make test-net` passes. The
+layout, gate-level and equivalence rows (`make pnr`), `make perf` and `make
+test-net-long` figures are from the 1.0 RTL and were not run again on the
+current tree. Simulation figures are from the team simulator with fixed seeds,
+on 4x4x1 (z links absent) or 4x4x4 as stated.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -117,11 +122,11 @@ was. Simulation figures are from the team simulator with fixed seeds, on 4x4x1
 | Layout size | | 244,095 cells without fill and tap cells (47,539 registers, 2 SRAM macros), 41,039 um2, 44% utilization, layout 34 minutes on three cores on a shared machine | `make pnr` |
 | Equivalence of the routed netlist to the RTL, table macros compared at their pins | proved, exit 0 | equivalent (exit 0), macros compared at their pins, about 18 minutes on a shared machine | `make pnr` |
 | Gate-level tests of the synthesized netlist | one network test with a netlist node, every control output known from the first clock in reset | `gate_network` (uniform load with a failed link on 4x4x1, node 14 as netlist, 1,940 packets delivered, nothing lost) and `gate_reset` pass | `make pnr` |
-| Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack (150 ps was the project's margin goal for layout) | worst setup slack +81.8 ps (seed 0), +57.7 ps (seed 1), -5.1 ps (seed 2, one endpoint) | `make synth`, `make synth SYNTH_SEED=1`, `SYNTH_SEED=2` |
-| Cells and area after synthesis | | 205,194 cells (47,539 registers, 2 SRAM macros) | `make synth` |
+| Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack (150 ps was the project's margin goal for layout) | worst setup slack +0.6 ps (seed 0), +45.3 ps (seed 1), +40.5 ps (seed 2) | `make synth`, `make synth SYNTH_SEED=1`, `SYNTH_SEED=2` |
+| Cells and area after synthesis | | 205,883 cells (47,536 registers, 2 SRAM macros), 37,273 um2 (seed 0) | `make synth` |
 | Line and branch coverage of `rtl/`, full build | at least 90% each | lines 99.4% (1,839 of 1,850), branches 97.5% (626 of 642), over the unit testbenches of seven units and every network test of `make test-net` in Verilator, with the exclusions of `dv/cov/exclusions.txt` | `make coverage` |
 | Cover points of the test plan | each hit or listed with a reason | 155 of 170 bins hit, the other 15 listed in `dv/cov/points/known.txt` with their reasons (8 cannot occur, 7 are reachable but not hit, see the known issues) | `make coverage` |
-| Formal proofs | proved, or bounded with the depth stated | 16 jobs pass: 12 proofs (input lane credits, order at depth 2 and what it shows, output port credit bounds, allocator exclusive ownership, reconfiguration controller bank rules and drain check, escape lookup by its own bank, mailbox receive FIFO, event FIFO) and 4 bounded checks (input lane order at depth 4 to 15 cycles, held heads to 14, switch order to 7, progress to 12) | `make formal` |
+| Formal proofs | proved, or bounded with the depth stated | 17 jobs pass: 13 proofs (input lane credits, order at depth 2 and what it shows, output port credit bounds, allocator exclusive ownership, switch allocator fairness (a firm adaptive request that keeps its output is granted within 22 cycles), reconfiguration controller bank rules and drain check, escape lookup by its own bank, mailbox receive FIFO, event FIFO) and 4 bounded checks (input lane order at depth 4 to 15 cycles, held heads to 14, switch order to 7, progress to 12) | `make formal` |
 | Mutants | each killed, or proved equivalent, at most two waived | 42 rows (half in control logic): 41 killed, one (M33) proved equivalent with eqy, none waived | `make mutants` |
 
 The layout is timed after extraction of the routed wires, with propagated
@@ -141,11 +146,14 @@ unknown value of the RTL as a don't-care, because reads past the end of the
 ten-entry FIFOs are unknown in the RTL, so the proof says nothing of those
 reads.
 
-Synthesis figures use ideal clocks and wires by fan-out. Seed 2's failing
-endpoint is a path from the reconfiguration controller's bank state into an
-input port's route-compute register, which the layout of seed 0 does not show.
-Against the previous release the router grew by 192 registers (580 cells) for
-the handback of waiting heads and the earlier credit return.
+Synthesis figures use ideal clocks and wires by fan-out. The path from the
+reconfiguration controller's bank state into an input port's route-compute
+register, which failed by 5.1 ps at seed 2 in release 1.0, now has +117.7,
++45.3 and +57.5 ps at seeds 0, 1 and 2. The worst path of seed 0 (+0.6 ps)
+runs from an output port's credit count through the allocation into an input
+lane's front register; that class had +94.7 ps at seed 0 in release 1.0 and
+improved at seed 2 (26.4 to 89.3 ps), so the loss is taken as seed variation,
+which has not been shown.
 
 ### Changes of the fault sequence
 
@@ -236,10 +244,11 @@ Tests that fail:
 
 Missed targets and checks not run in full:
 
-- Synthesis with seed 2 shows one endpoint at -5.1 ps with ideal clocks (seed 0
-  +81.8 ps, seed 1 +57.7 ps, `make synth`). The layout, which is the timing
-  sign-off, closes with +171.4 ps at the slow corner from the seed-0 netlist.
-  The layout of a seed-2 netlist was not run.
+- The layout (`make pnr`), `make perf` and `make test-net-long` were not run
+  again after the router's changes since release 1.0; their figures are those of
+  the 1.0 RTL. Synthesis at seed 0 leaves +0.6 ps on the allocation path with
+  ideal clocks (`make synth`), and the layout of the current RTL has not been
+  run to show its real margin.
 - `make perf` was not run as a whole on this release. Its entries for the
   throughput targets (`throughput_target`, `throughput_fault_target`,
   `throughput_runtime_fault`), latency, the epoch switch, the control lane,
