@@ -115,6 +115,8 @@ on 4x4x1 (z links absent) or 4x4x4 as stated.
 | One adaptive lane, 9-flit packets, one hop | 16 flits per credit loop | 1.000 flits/cycle on 4-cycle links, 0.900 on 6-cycle links | `make test-net` (`lane_rate_adaptive_l4`, `lane_rate_adaptive_l6`) |
 | One escape lane, 5-flit packets, one hop, 6-cycle links | 10 flits per credit loop (design review R12) | 0.556 flits/cycle | `make test-net` (`lane_rate_escape_l6`) |
 | Waiting adaptive head whose only live output drops while another minimal link is up | leaves by the live link, well before the threshold | left on Y+ 6 cycles after X+ dropped (threshold 1,000) | `make test-net` (`reroute_waiting_head`) |
+| Region head whose detour set lost its last live port, recovery off (threshold 0) | leaves when a port of its set comes back or new tables give it one | left 57 cycles after Y+ came back (bound 59: hold, settle, credit return); left 7 cycles after the commit of new tables while Y+ stayed down (bound 10) | `make test-net` (`region_head_link_back`, `region_head_commit`) |
+| Adaptive packet holding an output lane under saturating escape traffic through its input | finishes, wait bounded | longest gap between its flits 3 cycles (bound 18) | `make test-net` (`adaptive_under_escape`) |
 | Control lane on a 6-cycle link | one flit per credit round trip | 0.0588 flits/cycle with the relay, 0.0625 without | `make test-net` (`control_messages`, `norelay_control_messages`) |
 | One-flit packets, every router of 4x4x1 inside a fault region | documented limit | 0.404 accepted at 0.4 offered, 0.434 at 0.45, 0.446 at 0.5 | `make perf` (`region_one_flit`) |
 | Injection gap during an epoch change, THROTTLE_GAP 20 | 20 cycles | 20 cycles between new packets, 1 cycle between reinjected ones | `make test-net` (`epoch_throttle`) |
