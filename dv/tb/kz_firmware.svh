@@ -744,6 +744,21 @@ class kz_firmware;
     r.enabled = 1;
   endtask
 
+`ifdef KZ_TB_LINK_LAYER
+  // Link layer at one of the node's ports: every receive lane allowed, default settings
+  task enable_link(int node, int port, kz_apb_port apb);
+    write_reg(node, apb, kz_ll_pkg::LlRegCtrl, 32'hF1);
+  endtask
+
+  task link_status(int node, int port, kz_apb_port apb, output bit [31:0] status);
+    read_reg(node, apb, kz_ll_pkg::LlRegStatus, status);
+  endtask
+
+  task link_counter(int node, int port, kz_apb_port apb, int counter, output bit [31:0] value);
+    read_reg(node, apb, kz_ll_pkg::LlRegCounterBase + 12'(4 * counter), value);
+  endtask
+`endif
+
   // Read-back of a bank against the tables, for table checks
   task check_bank(int node, kz_apb_port apb, kz_fw_tables t, int bank, output int mismatches);
     mismatches = 0;

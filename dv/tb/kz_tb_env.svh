@@ -1,5 +1,9 @@
 // Network environment: agents, firmware bring-up, traffic, drain and end-of-test checks
 
+`ifdef KZ_TB_LINK_LAYER
+`include "kz_tb_link_layer.svh"
+`endif
+
 // Firmware hooks of every test: the scoreboard gets the tables of each new epoch before its
 // first arm, and learns arms, commits and retires from the register agent
 class kz_tb_fw_hooks extends kz_fw_hooks;
@@ -30,6 +34,9 @@ class kz_tb_env;
   kz_tb_ingress    ingress[];
   kz_tb_egress     egress[];
   virtual kz_tb_net_if net;
+`ifdef KZ_TB_LINK_LAYER
+  kz_tb_link_layers links;
+`endif
 
   // Router settings
   int threshold = 128;
@@ -69,6 +76,9 @@ class kz_tb_env;
       egress[i] = new(kz_tb_pkg::node_vif[i], i, node);
     end
     scoreboard.ingress = ingress;
+`ifdef KZ_TB_LINK_LAYER
+    links = new(topo, net);
+`endif
 
     // Link latency per direction, fixed for the run by the seed
     for (int link_end = 0; link_end < kz_tb_pkg::MaxEnds; link_end++) begin
@@ -110,9 +120,15 @@ class kz_tb_env;
   // Reset
   task reset_all(int unsigned cycles);
     foreach (apb[i]) kz_tb_pkg::node_vif[i].rst_n <= 1'b0;
+`ifdef KZ_TB_LINK_LAYER
+    links.set_reset(1'b1);
+`endif
     wait_cycles(cycles);
     kz_tb_pkg::monitors_on = 1;
     foreach (apb[i]) kz_tb_pkg::node_vif[i].rst_n <= 1'b1;
+`ifdef KZ_TB_LINK_LAYER
+    links.set_reset(1'b0);
+`endif
   endtask
 
   // The link and AXI monitors take what the routers showed up to this clock edge before the
@@ -162,6 +178,9 @@ class kz_tb_env;
     firmware.load_bank(node, apb[i], tables, 0, 1'b1);
     firmware.write_bitmap(node, apb[i]);
     firmware.enable(node, apb[i]);
+`ifdef KZ_TB_LINK_LAYER
+    links.enable_node(firmware, i);
+`endif
     firmware.arm_commit(node, apb[i], 0, epoch, tables.in_region(node));
   endtask
 
@@ -191,8 +210,16 @@ class kz_tb_env;
   task wait_links();
     int unsigned settle = kz_pkg::KzDefaultCfg.LinkHoldCycles + kz_pkg::KzDefaultCfg.LinkSettleCycles +
         8 + 2 * 6 + kz_pkg::KzDefaultCfg.AdaptiveDepth + 16;
+`ifdef KZ_TB_LINK_LAYER
+    int unsigned trained;
+    links.wait_trained(trained);
+    $display("links: every live link layer up %0d cycles after the last router enable", trained);
+`endif
     wait_cycles(settle);
     check_link_status();
+`ifdef KZ_TB_LINK_LAYER
+    links.check_status(firmware);
+`endif
   endtask
 
   task check_link_status();

@@ -11,6 +11,20 @@ NET_DEFINES_nodetour := +define+KZ_TB_KZ=1 +define+KZ_DETOUR_TABLE=0
 NET_DEFINES_norelay := +define+KZ_TB_KZ=1 +define+KZ_CONTROL_RELAY=0
 NET_DEFINES_randinit := $(NET_DEFINES_2d)
 NET_DEFINES_single := +define+KZ_TB_KX=1 +define+KZ_TB_KY=1 +define+KZ_TB_KZ=1
+NET_DEFINES_link2d := +define+KZ_TB_KZ=1 +define+KZ_TB_LINK_LAYER=1
+NET_DEFINES_link3d := +define+KZ_TB_KZ=4 +define+KZ_TB_LINK_LAYER=1
+
+# File list of a build: the link-layer builds add the link files of rtl/kz_link.f that the
+# router's list does not already hold, the link testbench's PHY model and the link blocks
+NET_LL_F = $(NET_DIR)/tb_link_layer.f
+NET_TB_F_link2d = $(NET_LL_F)
+NET_TB_F_link3d = $(NET_LL_F)
+net_tb_f = $(or $(NET_TB_F_$(1)),$(NET_TB_F))
+
+$(NET_LL_F): $(NET_TB_F) $(KZ_ROOT)/dv/tb/tb_link_layer.f $(KZ_ROOT)/rtl/kz_link.f $(KZ_ROOT)/rtl/kz_router.f
+	@mkdir -p $(dir $@)
+	@( cat $(NET_TB_F); grep -vxFf $(KZ_ROOT)/rtl/kz_router.f $(KZ_ROOT)/rtl/kz_link.f; \
+	   cat $(KZ_ROOT)/dv/tb/tb_link_layer.f ) > $@
 
 # $(call net_test,NAME,BUILD,SEED,PLUSARGS)
 define net_test
@@ -95,6 +109,25 @@ $(eval $(call net_test,fault_sequence_3d,3d,95,+test=fault_sequence +links=4 +ch
 NET_TESTS_LONG := uniform_3d_long uniform_3d_fault recovery_3d latency_3d reset_traffic_3d link_skew_3d \
   fault_target_3d dead_node_runtime_3d reset_one_3d fault_drop_3d fault_drop_escape_3d fault_sequence_3d
 
+# Network on link layers: lane deaths, bit errors, dead cables and link layer resets
+$(eval $(call net_test,link_lane_death,link2d,120,+test=link_lane_death))
+$(eval $(call net_test,link_bit_errors,link2d,121,+test=link_bit_errors +cycles=2000))
+$(eval $(call net_test,link_cable_death,link2d,122,+test=link_cable_death +cycles=3000))
+NET_TESTS_LINK := link_lane_death link_bit_errors link_cable_death
+NET_TESTS += $(NET_TESTS_LINK)
+
+$(eval $(call net_test,link_lane_death_3d,link3d,123,+test=link_lane_death +warmup=1000))
+$(eval $(call net_test,link_bit_errors_3d,link3d,124,+test=link_bit_errors +cycles=4000))
+$(eval $(call net_test,link_cable_death_3d,link3d,125,+test=link_cable_death +cycles=6000))
+$(eval $(call net_test,link_direction_death,link2d,126,+test=link_direction_death +cycles=3000))
+$(eval $(call net_test,link_reset,link2d,127,+test=link_reset +cycles=3000))
+NET_TESTS_LINK_LONG := link_lane_death_3d link_bit_errors_3d link_cable_death_3d link_direction_death \
+  link_reset
+NET_TESTS_LONG += $(NET_TESTS_LINK_LONG)
+
+# The link layer's own lines would count in the router's coverage figures
+COV_NET_SKIP += $(NET_TESTS_LINK)
+
 # Extra simulator arguments of a test
 NET_SIM_ARGS_random_init = $(call net_sim_random_init,$(NET_SEED_random_init))
 
@@ -112,7 +145,7 @@ NET_RESULTS := $(foreach t,$(NET_TESTS) $(NET_TESTS_LONG),$(BUILD_DIR)/results/n
 $(NET_RESULTS): $(BUILD_DIR)/results/net_%.result: FORCE
 	@mkdir -p $(BUILD_DIR)/results $(NET_DIR)/$*
 	@cd $(NET_DIR)/$* && \
-	  if $(call net_sim_run,$(NET_TB_F),tb_network,$(NET_SEED_$*),$(NET_DEFINES_$(NET_BUILD_$*)) $(NET_SIM_ARGS_$*) $(NET_ARGS_$*),$(NET_DIR)/$*/sim.log) \
+	  if $(call net_sim_run,$(call net_tb_f,$(NET_BUILD_$*)),tb_network,$(NET_SEED_$*),$(NET_DEFINES_$(NET_BUILD_$*)) $(NET_SIM_ARGS_$*) $(NET_ARGS_$*),$(NET_DIR)/$*/sim.log) \
 	     && grep -q "TEST PASSED" sim.log; then \
 	    echo "PASS net_$*" > $@; else echo "FAIL net_$*" > $@; fi
 	@cat $@
@@ -136,6 +169,8 @@ NET_VL_ROUTER_single := full
 NET_VL_ROUTER_nodetour := nodetour
 NET_VL_ROUTER_norelay := norelay
 NET_VL_ROUTER_randinit := full
+NET_VL_ROUTER_link2d := full
+NET_VL_ROUTER_link3d := full
 NET_VL_SHARE_randinit := 2d
 net_vl_binary = $(NET_DIR)/vl_$(or $(NET_VL_SHARE_$(1)),$(1))/Vtb_network
 net_vl_library = $(NET_DIR)/vl_router_$(NET_VL_ROUTER_$(1))/libkz_tb_router_lib.a
@@ -153,7 +188,7 @@ $(NET_DIR)/vl_router_%/libkz_tb_router_lib.a: $(NET_VL_RTL)
 .SECONDEXPANSION:
 $(NET_DIR)/vl_%/Vtb_network: $$(call net_vl_library,$$*) $(NET_SOURCES) $(KZ_ROOT)/dv/cov/kz_tb_main.cpp
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(NET_VL_FLAGS) $(NET_DEFINES_$*) -f $(NET_TB_F) $(dir $<)kz_tb_router_lib.sv $< \
+	$(VERILATOR) $(NET_VL_FLAGS) $(NET_DEFINES_$*) -f $(call net_tb_f,$*) $(dir $<)kz_tb_router_lib.sv $< \
 	  -Mdir $(dir $@) > $(NET_DIR)/vl_$*.log 2>&1 || (tail -30 $(NET_DIR)/vl_$*.log; exit 1)
 	$(MAKE) -s -C $(dir $@) -f Vtb_network.mk $(NET_VL_OPT) \
 	  >> $(NET_DIR)/vl_$*.log 2>&1 || (tail -30 $(NET_DIR)/vl_$*.log; exit 1)
@@ -201,6 +236,12 @@ NET_PERF_SIM_speed_single := both single 36 +test=speed +cycles=20000
 NET_PERF_SIM_speed_2d := both 2d 37 +test=speed +cycles=4000
 NET_PERF_SIM_speed_3d := sim 3d 38 +test=speed +cycles=1000
 
+# Throughput and zero-load latency on link layers
+NET_PERF_RUNS += link_uniform link_latency_2d link_latency_3d
+NET_PERF_SIM_link_uniform := sim link3d 130 +test=link_uniform +load=500
+NET_PERF_SIM_link_latency_2d := sim link2d 131 +test=link_latency
+NET_PERF_SIM_link_latency_3d := sim link3d 132 +test=link_latency
+
 net_perf_kind = $(word 1,$(NET_PERF_SIM_$(1)))
 net_perf_build = $(word 2,$(NET_PERF_SIM_$(1)))
 net_perf_seed = $(word 3,$(NET_PERF_SIM_$(1)))
@@ -227,7 +268,13 @@ $(NET_PERF)/%.done: $$(call net_perf_vl,$$*) FORCE
 	@mkdir -p $(NET_PERF)/$*
 	@rm -f $(NET_PERF)/$*/*.log
 	-cd $(NET_PERF)/$* && \
-	  $(call net_sim_run,$(NET_TB_F),tb_network,$(call net_perf_seed,$*),$(NET_DEFINES_$(call net_perf_build,$*)) $(call net_perf_args,$*),$(NET_PERF)/$*/$(SIM_NAME).log)
+	  $(call net_sim_run,$(call net_tb_f,$(call net_perf_build,$*)),tb_network,$(call net_perf_seed,$*),$(NET_DEFINES_$(call net_perf_build,$*)) $(call net_perf_args,$*),$(NET_PERF)/$*/$(SIM_NAME).log)
 	-$(if $(call net_perf_vl,$*),cd $(NET_PERF)/$* && $< $(call net_perf_args,$*) \
 	  +verilator+seed+$(call net_perf_seed,$*) +verilator+error+limit+100000 > verilator.log 2>&1)
 	@touch $@
+
+# The link-layer builds read a generated file list
+$(foreach t,$(NET_TESTS) $(NET_TESTS_LONG),$(if $(NET_TB_F_$(NET_BUILD_$(t))),$(BUILD_DIR)/results/net_$(t).result)): $(NET_LL_F)
+$(foreach r,$(NET_PERF_RUNS),$(if $(NET_TB_F_$(call net_perf_build,$(r))),$(NET_PERF)/$(r).done)): $(NET_LL_F)
+$(NET_DIR)/vl_link2d/Vtb_network $(NET_DIR)/vl_link3d/Vtb_network: $(NET_LL_F) \
+  $(wildcard $(KZ_ROOT)/dv/link/*.sv)

@@ -133,6 +133,38 @@ module tb_network;
         localparam int Peer = plus_neighbour(n, dim);
         localparam int PeerEnd = Peer * NumNetPorts + PlusPort;
 
+`ifdef KZ_TB_LINK_LAYER
+        kz_tb_link_layer #(
+          .NodeA(n),
+          .PortA(PlusPort),
+          .NodeB(Peer),
+          .PortB(PlusPort + 1),
+          .EndA (PlusEnd),
+          .EndB (PeerEnd)
+        ) u_link (
+          .clk_i       (clk),
+          .cycle_i     (net_if.cycle),
+          .fail_i      (net_if.fail[PlusEnd] || net_if.fail[PeerEnd]),
+          .latency_ab_i(net_if.latency[PlusEnd]),
+          .latency_ba_i(net_if.latency[PeerEnd]),
+          .ready_a_i   (end_ready[PlusEnd]),
+          .flit_a_i    (end_flit_out[PlusEnd]),
+          .credit_a_i  (end_credit_out[PlusEnd]),
+          .flit_a_o    (end_flit_in[PlusEnd]),
+          .credit_a_o  (end_credit_in[PlusEnd]),
+          .link_up_a_o (end_link_up[PlusEnd]),
+          .credits_a_o (net_if.credits[PlusEnd]),
+          .flits_a_o   (net_if.flits[PlusEnd]),
+          .ready_b_i   (end_ready[PeerEnd]),
+          .flit_b_i    (end_flit_out[PeerEnd]),
+          .credit_b_i  (end_credit_out[PeerEnd]),
+          .flit_b_o    (end_flit_in[PeerEnd]),
+          .credit_b_o  (end_credit_in[PeerEnd]),
+          .link_up_b_o (end_link_up[PeerEnd]),
+          .credits_b_o (net_if.credits[PeerEnd]),
+          .flits_b_o   (net_if.flits[PeerEnd])
+        );
+`else
         kz_tb_link #(
           .NodeA(n),
           .PortA(PlusPort),
@@ -176,6 +208,7 @@ module tb_network;
           .credits_b_o      (net_if.credits[PeerEnd]),
           .flits_b_o        (net_if.flits[PeerEnd])
         );
+`endif
         assign net_if.built[PlusEnd] = 1'b1;
         assign net_if.built[MinusEnd] = 1'b1;
       end else begin : g_absent
@@ -212,6 +245,9 @@ module tb_network;
     kz_tb_pkg::kz_tb_env env;
     kz_tb_pkg::kz_tb_tests tests;
     kz_tb_pkg::kz_tb_tests_fault fault_tests;
+`ifdef KZ_TB_LINK_LAYER
+    kz_tb_link_pkg::kz_tb_tests_link link_tests;
+`endif
 
     kz_tb_pkg::net_vif = net_if;
     void'($value$plusargs("test=%s", test_name));
@@ -227,6 +263,12 @@ module tb_network;
     $display("test %s on a %0dx%0dx%0d network, detour table %0d, control relay %0d", test_name,
              RadixX, RadixY, RadixZ, KzDefaultCfg.DetourTable, KzDefaultCfg.ControlRelay);
     // The fault tests are built only when run, so the other tests keep their random streams
+`ifdef KZ_TB_LINK_LAYER
+    if (kz_tb_link_pkg::kz_tb_tests_link::has(test_name)) begin
+      link_tests = new(env);
+      link_tests.run_link(test_name);
+    end else
+`endif
     if (kz_tb_pkg::kz_tb_tests_fault::has(test_name)) begin
       fault_tests = new(env);
       fault_tests.run_fault(test_name);
