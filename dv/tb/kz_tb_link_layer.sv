@@ -1,4 +1,10 @@
 // Link between two router ports built from two kz_link blocks and the link testbench's PHY models
+
+// The link layer, a prebuilt library in the Verilator build
+`ifndef KZ_TB_LINK
+`define KZ_TB_LINK kz_link
+`endif
+
 module kz_tb_link_layer
   import kz_pkg::*;
   import kz_ll_pkg::*;
@@ -51,7 +57,7 @@ module kz_tb_link_layer
   logic [NumPhyLanes-1:0] lane_ok_a;
   logic [NumPhyLanes-1:0] lane_ok_b;
 
-  kz_link u_link_a (
+  `KZ_TB_LINK u_link_a (
     .clk_i          (clk_i),
     .rst_ni         (end_a.rst_n),
     .router_flit_i  (flit_a_i),
@@ -68,7 +74,7 @@ module kz_tb_link_layer
     .irq_o          (end_a.irq)
   );
 
-  kz_link u_link_b (
+  `KZ_TB_LINK u_link_b (
     .clk_i          (clk_i),
     .rst_ni         (end_b.rst_n),
     .router_flit_i  (flit_b_i),

@@ -188,10 +188,24 @@ $(NET_DIR)/vl_router_%/libkz_tb_router_lib.a: $(NET_VL_RTL)
 .SECONDEXPANSION:
 $(NET_DIR)/vl_%/Vtb_network: $$(call net_vl_library,$$*) $(NET_SOURCES) $(KZ_ROOT)/dv/cov/kz_tb_main.cpp
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(NET_VL_FLAGS) $(NET_DEFINES_$*) -f $(call net_tb_f,$*) $(dir $<)kz_tb_router_lib.sv $< \
+	$(VERILATOR) $(NET_VL_FLAGS) $(NET_DEFINES_$*) -f $(call net_tb_f,$*) $(dir $<)kz_tb_router_lib.sv $< $(NET_VL_EXTRA_$*) \
 	  -Mdir $(dir $@) > $(NET_DIR)/vl_$*.log 2>&1 || (tail -30 $(NET_DIR)/vl_$*.log; exit 1)
 	$(MAKE) -s -C $(dir $@) -f Vtb_network.mk $(NET_VL_OPT) \
 	  >> $(NET_DIR)/vl_$*.log 2>&1 || (tail -30 $(NET_DIR)/vl_$*.log; exit 1)
+
+# The link layer is a library as well, because Verilator would otherwise inline a copy of it
+# into the testbench for every link end
+NET_VL_LINK_DIR = $(NET_DIR)/vl_link_layer
+NET_VL_LINK_LIB = $(NET_VL_LINK_DIR)/libkz_tb_link_lib.a
+NET_VL_EXTRA_link2d = +define+KZ_TB_LINK=kz_tb_link_lib $(NET_VL_LINK_DIR)/kz_tb_link_lib.sv $(NET_VL_LINK_LIB)
+NET_VL_EXTRA_link3d = $(NET_VL_EXTRA_link2d)
+
+$(NET_VL_LINK_LIB): $(NET_VL_RTL)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) --cc $(NET_VL_COMMON) --x-assign unique --lib-create kz_tb_link_lib --top-module kz_link \
+	  -f $(LINK_F) -Mdir $(dir $@) > $(NET_DIR)/vl_link_layer.log 2>&1 || (tail -30 $(NET_DIR)/vl_link_layer.log; exit 1)
+	$(MAKE) -s -C $(dir $@) -f Vkz_link.mk $(NET_VL_OPT) libkz_tb_link_lib.a \
+	  >> $(NET_DIR)/vl_link_layer.log 2>&1 || (tail -30 $(NET_DIR)/vl_link_layer.log; exit 1)
 
 NET_VL_RESULTS := $(foreach t,$(NET_TESTS),$(BUILD_DIR)/results/net_vl_$(t).result)
 test-net-verilator: $(NET_VL_RESULTS)
@@ -276,5 +290,5 @@ $(NET_PERF)/%.done: $$(call net_perf_vl,$$*) FORCE
 # The link-layer builds read a generated file list
 $(foreach t,$(NET_TESTS) $(NET_TESTS_LONG),$(if $(NET_TB_F_$(NET_BUILD_$(t))),$(BUILD_DIR)/results/net_$(t).result)): $(NET_LL_F)
 $(foreach r,$(NET_PERF_RUNS),$(if $(NET_TB_F_$(call net_perf_build,$(r))),$(NET_PERF)/$(r).done)): $(NET_LL_F)
-$(NET_DIR)/vl_link2d/Vtb_network $(NET_DIR)/vl_link3d/Vtb_network: $(NET_LL_F) \
+$(NET_DIR)/vl_link2d/Vtb_network $(NET_DIR)/vl_link3d/Vtb_network: $(NET_LL_F) $(NET_VL_LINK_LIB) \
   $(wildcard $(KZ_ROOT)/dv/link/*.sv)
