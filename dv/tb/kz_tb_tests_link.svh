@@ -115,6 +115,8 @@ class kz_tb_tests_link extends kz_tb_tests_long;
     $display("RESULT %s link_counters crc_errors %0d nak_sent %0d nak_received %0d replay_nak %0d replay_timer %0d retrain_lane %0d retrain_error %0d retrain_partner %0d width_changes %0d downs %0d",
              test, crc, nak_sent, nak_received, replay_nak, replay_timer, retrain_lane,
              retrain_error, retrain_partner, widths, downs);
+    $display("RESULT %s link_up skew largest at a rise %0d at a drop %0d", test,
+             kz_tb_pkg::link_rise_skew_max, kz_tb_pkg::link_fall_skew_max);
   endtask
 
   function int unsigned falls_total();
@@ -397,6 +399,7 @@ class kz_tb_tests_link extends kz_tb_tests_long;
     int unsigned fault_cycle, fall_wait, return_cycle, rise_wait;
     int unsigned changes_before, falls_before[2], rises_before[2];
     int down_reports, up_reports;
+    int fall_skew, rise_skew;
     int node, port, index, near_end, other_end;
     int unsigned longest_commit, longest_retire;
     int wraps;
@@ -435,6 +438,12 @@ class kz_tb_tests_link extends kz_tb_tests_long;
     if (fall_wait > DropLimit)
       kz_tb_pkg::tb_error($sformatf("link_fault: link_up low at both ends %0d cycles after the fault, limit %0d",
                                     fall_wait, DropLimit));
+
+    // While one direction still works, the two ends drop within the specification's skew
+    fall_skew = int'(kz_tb_pkg::link_fall_cycle[near_end]) - int'(kz_tb_pkg::link_fall_cycle[other_end]);
+    if (fall_skew < 0) fall_skew = -fall_skew;
+    if (kind != "cable" && fall_skew > 8)
+      kz_tb_pkg::tb_error($sformatf("link_fault: link_up fell %0d cycles apart at the two ends", fall_skew));
     changes_before = fw.changes_done;
     if (kind == "reset") begin
       env.wait_cycles(hold);
@@ -465,6 +474,8 @@ class kz_tb_tests_link extends kz_tb_tests_long;
     if (env.net.link_up[near_end] !== 1'b1 || env.net.link_up[other_end] !== 1'b1)
       kz_tb_pkg::tb_error($sformatf("link_fault: link_up not back at both ends %0d cycles after the return",
                                     rise_wait));
+    rise_skew = int'(kz_tb_pkg::link_rise_cycle[near_end]) - int'(kz_tb_pkg::link_rise_cycle[other_end]);
+    if (rise_skew < 0) rise_skew = -rise_skew;
     wait_learned(plusarg("settle_limit", 20000));
     if (env.net.cycle < cycles) env.wait_cycles(cycles - env.net.cycle);
 
@@ -474,8 +485,8 @@ class kz_tb_tests_link extends kz_tb_tests_long;
     report_link_counters(name);
     down_reports = reports_of(node, port, kz_pkg::ReportLinkDown, fault_cycle);
     up_reports = reports_of(node, port, kz_pkg::ReportLinkUp, return_cycle);
-    $display("RESULT %s %0s at cycle %0d link_up low at both ends after %0d cycles, back %0d cycles after the return, reports down %0d up %0d, changes %0d, to_last_commit %0d to_retire %0d, delivered %0d lost %0d (truncated %0d drained %0d)",
-             name, kind, fault_cycle, fall_wait, rise_wait, down_reports, up_reports,
+    $display("RESULT %s %0s at cycle %0d link_up low at both ends after %0d cycles (skew %0d), back %0d cycles after the return (skew %0d), reports down %0d up %0d, changes %0d, to_last_commit %0d to_retire %0d, delivered %0d lost %0d (truncated %0d drained %0d)",
+             name, kind, fault_cycle, fall_wait, fall_skew, rise_wait, rise_skew, down_reports, up_reports,
              fw.changes_done, longest_commit, longest_retire, scoreboard.delivered,
              scoreboard.lost, scoreboard.truncations, scoreboard.drains);
     if (down_reports == 0 || up_reports == 0)
