@@ -468,9 +468,9 @@ Test phase
 
 Each receive lane is tested on its own. At the start of the phase every lane is
 undecided. A lane's window opens at its first good test or config set of the
-phase (the ``retrain`` bit does not matter here). The lane passes when the
-``TEST_TIME`` cycles from the window opening all carry a good test or config
-set with ``phy_lane_ok_i`` high. Any other cycle in the window fails it, and a
+phase, which in a retrain must carry ``retrain`` = 1 (see Retrain causes). The
+lane passes when the ``TEST_TIME`` cycles from the window opening all carry
+such a set with ``phy_lane_ok_i`` high. Any other cycle in the window fails it, and a
 lane whose ``phy_lane_ok_i`` is low in any cycle of the phase fails at once. The
 partner starts its sets on every lane in the same cycle, so the windows of
 working lanes open together: a lane whose window has not opened by the cycle in
@@ -493,7 +493,11 @@ at the start of the phase, rises at the first good config set from the partner
 on any lane and stays high for the rest of the phase. From the latest good
 config set, the lowest-numbered lane first when several arrive in one cycle,
 the end records the partner's good mask, expected number, ready bit and flag.
-These records are cleared at the start of every config phase.
+The recorded flag is cleared at the start of every config phase, so every
+other record is written again by a config set of the new phase before the end
+can enter Active. A good config set whose good mask is empty sends the link
+Down with cause training failed at once. ``STATUS.PARTNER_READY`` shows the
+recorded ready bit, which reads 0 after a reset and from an entry to Down.
 
 The end enters Active when all of these hold in one cycle:
 
@@ -501,9 +505,9 @@ The end enters Active when all of these hold in one cycle:
 * its own flag has gone out in at least ``FLAG_COUNT`` consecutive cycles,
 * ``router_ready_i`` is high and the recorded partner ready bit is 1.
 
-At that point, an empty recorded partner mask sends the link Down with cause
-training failed instead. So does, after a retrain, a partner expected number
-outside [tx_ack, tx_next] (see Replay).
+After a retrain, a partner expected number outside [tx_ack, tx_next] sends the
+link Down with cause training failed two cycles after the entry to Active (see
+Replay).
 
 The flag rule makes both ends wait until each has seen the other's flag, even
 when one flagged set is corrupted, and both enter Active within one set latency
@@ -548,8 +552,11 @@ retrain tests it again.
 Active
 ~~~~~~
 
-From the first cycle of Active the lanes in use carry link flits at the
-transmit width, and every slot carries one, idle when there is nothing else.
+The first cycle of Active sends one more config set on every lane, with the
+flag, so that the transmitter takes its resume before the first slot. From the
+second cycle the lanes in use carry link flits at the transmit width, every
+slot carries one, idle when there is nothing else, and the other lanes carry
+spare sets.
 The receiver needs to know where a flit starts at x2 and x1. The boundary is
 set by the last good set seen on the first lane in use, and the chunk after it
 is chunk 0. Good config sets still arriving after the entry to Active are ignored
@@ -558,10 +565,11 @@ link flit of this Active period has been received. After that, sets never move
 the boundary.
 
 A slot is counted for the error rate and can be a CRC error only once all its
-chunks are in. A slot whose flit fails its CRC while the first lane in use
-carries a good set in any cycle of that slot is taken as training sets. It is
-not a slot and not a CRC error. A flit that passes its CRC is a link flit whatever its first chunk looks
-like.
+chunks are in. When the chunk on the first lane in use in the last cycle of a
+slot passes as a good training set, the slot is taken as training sets: it is
+neither passed on nor counted as a CRC error. A link flit whose chunk there
+happens to pass as a set (about one flit in 2^33 of random content) is
+therefore lost like a corrupted one and repaired by replay.
 
 Retrain causes
 ~~~~~~~~~~~~~~
@@ -610,15 +618,27 @@ retrain limit instead. It is then not counted as a retrain, and
 Entry to RetrainTest counts the cause and sets ``IRQ_STATUS.RETRAIN``.
 
 In RetrainTest and RetrainConfig the link goes Down on the causes below, and
-in particular on a good test or config set with ``retrain`` = 0, because the
-partner has lost its replay state. A first training that receives sets with
-``retrain`` = 1 simply keeps training, since the partner will go down on ours.
+in particular on a good test set with ``retrain`` = 0, because the partner has
+lost its replay state. Config sets with ``retrain`` = 0 do not send the link
+Down there, because the partner's last config sets of a first training can
+still arrive when a retrain begins right after the link came up. In
+RetrainConfig they count like any config set. For the same reason only
+sets with ``retrain`` = 1 open or keep a lane's test window in a retrain. A
+first training that receives sets with ``retrain`` = 1 simply keeps training,
+since the partner will go down on ours.
 
 Down causes
 ~~~~~~~~~~~
 
-A down cause in the same cycle as a retrain cause wins. When several down
-causes hold in one cycle, the lowest code is recorded and counted.
+When several causes hold in one cycle, the first in this order acts and is
+recorded and counted. In Active: firmware, router not ready, partner down sets,
+lanes lost, a bad resume number (training failed), and then the retrain causes
+in their order, where the partner cause with ``retrain`` = 0 sets is a Down
+(partner) and a retrain beyond the limit a Down (retrain limit). In the
+training and retrain states: firmware, router not ready (retrain states),
+partner down sets, lanes lost (retrain states), a good test set with
+``retrain`` = 0 (partner, retrain states), the training timer, and then the
+phase rules below.
 
 .. list-table::
    :header-rows: 1
@@ -652,8 +672,8 @@ causes hold in one cycle, the lowest code is recorded and counted.
    * - 6
      - partner
      - two consecutive good down sets on one lane, four consecutive good test
-       sets with ``retrain`` = 0 on one lane (Active), a good test or config
-       set with ``retrain`` = 0 (retrain states)
+       sets with ``retrain`` = 0 on one lane (Active), a good test set with
+       ``retrain`` = 0 (retrain states)
      - every state but Disabled and Down
 
 A first training ignores the loss of valid. If the partner never answers, its
@@ -712,8 +732,12 @@ Acknowledgment and NAK
 Each good link flit from the partner, data or idle, duplicates included, is
 used in this order.
 
-1. Its ack *a*: when *a* lies in [tx_ack, tx_send], every flit below *a* is
-   freed and ``tx_ack`` = *a*. Otherwise the ack is ignored.
+1. Its ack *a*: when *a* lies in [tx_ack, tx_next], every flit below *a* is
+   freed and ``tx_ack`` = *a*. When *a* is beyond ``tx_send``, which happens
+   after a retrain when the partner held flits that have not been sent again
+   yet, ``tx_send`` moves up to *a* as well. An ack outside [tx_ack, tx_next]
+   cannot occur within one link-up; it is ignored, and the block asserts that
+   it never comes.
 2. Its NAK (first *f*, count *c*): every number of [*f*, *f* + *c*) that still
    lies in [tx_ack, tx_send) after step 1 is marked for replay.
 
@@ -769,7 +793,10 @@ The receiver repeats a NAK while a range stays missing. In Active, while ``rx_ex
 ``rx_expect`` has not advanced for ``NAK_REPEAT`` cycles since the last NAK
 request or advance, the receiver requests a NAK of [``rx_expect``, the first
 present slot after it or ``rx_top``), at most 16 flits, and starts again. The
-repeat timer restarts on entry to Active. ``NAK_SENT`` counts the link flits
+first present slot is taken from a search one cycle old, so a repeated range
+can also name a flit that arrived in the cycle before. Such a flit is sent
+again and dropped as a duplicate. The repeat timer restarts on entry to
+Active. ``NAK_SENT`` counts the link flits
 that carry a NAK.
 
 Retrain and link reset
@@ -777,12 +804,17 @@ Retrain and link reset
 
 On entry to Active after a retrain the transmitter resumes from the partner's
 recorded expected number *e*. It frees every flit below *e*, clears its replay
-marks, its pending NAK and its replay timer, and sends again in order from
-*e* (``tx_ack`` = ``tx_send`` = *e*). Flits the partner already holds arrive
+marks and its replay timer, sends one idle flit and then sends again in order
+from *e* (``tx_ack`` = ``tx_send`` = *e*). A NAK request still pending from
+before the retrain goes out in the first link flit. It names only numbers below
+*e* or numbers not yet sent again, so the partner's transmitter marks nothing
+for it. Flits the partner already holds arrive
 as duplicates and are dropped. Nothing is lost, duplicated or reordered at the
-router by a retrain. An *e* outside [tx_ack, tx_next] is a protocol error, and
-the link goes Down (training failed) instead of entering Active. On entry to
-Active from a first training *e* is taken as 0.
+router by a retrain. An *e* outside [tx_ack, tx_next] is a protocol error. The
+transmitter keeps its numbers, and the link goes Down (training failed) two
+cycles after the entry to Active, so ``link_up_o`` shows a pulse of that length,
+which the router ignores because of its hold time. On entry to Active from a
+first training *e* is taken as 0.
 
 Entry to Down, and the block's reset, perform a link reset. All numbers become
 0, the replay marks, the present bits and the pending NAK are cleared, and the
@@ -891,7 +923,8 @@ Control and status
    * - 0x008
      - ``STATUS``
      - RO
-     - 0
+     - 0, except ``ROUTER_READY`` and ``LANE_OK``, which follow
+       ``router_ready_i`` and ``phy_lane_ok_i``
      - [2:0] ``STATE``, [3] ``LINK_UP``, [5:4] ``TX_WIDTH``, [7:6]
        ``RX_WIDTH``, [11:8] ``TX_LANES``, [15:12] ``RX_LANES``, [16]
        ``PARTNER_READY``, [17] ``ROUTER_READY``, [23:20] ``LANE_OK``
@@ -1143,8 +1176,12 @@ Coinciding events
      - the ack is applied first, nothing below it is replayed, the NAK still
        counts in ``NAK_RECEIVED``
    * - A timer replay and a NAK mark the same flit
-     - one replay, counted in ``REPLAY_TIMER`` at the expiry and in
-       ``REPLAY_NAK`` when sent
+     - one replay when the NAK arrives before the timer's replay is sent,
+       counted in ``REPLAY_TIMER`` at the expiry and in ``REPLAY_NAK`` when
+       sent. A NAK that arrives after the timer's replay has gone out marks the
+       flit again, and it is sent a second time, counted in ``REPLAY_NAK``.
+       ``REPLAY_TIMER`` counts expiries, so an expiry whose flit is freed
+       before it is sent counts without a replay
    * - A retrain during a replay
      - replays stop with the link flits. On entry to Active the marks are
        cleared and the transmitter resends in order from the partner's
@@ -1162,9 +1199,9 @@ Coinciding events
    * - Two retrain causes in one cycle
      - the first in the order of the retrain causes is counted and recorded
    * - A retrain cause and a down cause in one cycle
-     - Down
+     - as in the order given under Down causes
    * - Two down causes in one cycle
-     - the lowest code is counted and recorded
+     - the first in the order given under Down causes is counted and recorded
    * - A retrain cause beyond the retrain limit
      - Down (retrain limit), no retrain counted
    * - ``CTRL.RETRAIN`` written outside Active
@@ -1177,8 +1214,10 @@ Coinciding events
      - the bit stays set
    * - ``CTRL.ENABLE`` cleared in Down
      - the down sets finish, then Disabled
-   * - An ack outside [tx_ack, tx_send]
-     - ignored, the rest of the flit is used
+   * - An ack beyond ``tx_send`` after a retrain
+     - the flits below it are freed and ``tx_send`` moves up to it
+   * - An ack outside [tx_ack, tx_next]
+     - cannot occur; ignored, the rest of the flit is used
 
 Targets
 -------

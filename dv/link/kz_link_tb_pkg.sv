@@ -118,11 +118,17 @@ package kz_link_tb_pkg;
   endfunction
 
   typedef class kz_link_tb_scoreboard;
+  typedef class kz_link_tb_cases;
 
   `include "kz_link_tb_scoreboard.svh"
   `include "kz_link_tb_router.svh"
   `include "kz_link_tb_apb.svh"
   `include "kz_link_tb_env.svh"
   `include "kz_link_tb_tests.svh"
+  `include "kz_link_tb_tests_cases.svh"
+  // Last, because Verilator no longer finds std::semaphore once a covergroup precedes its use
+  `include "kz_link_tb_coverage.svh"
+
+  kz_link_tb_coverage coverage;
 
 endpackage

@@ -22,7 +22,12 @@ module tb_link;
   logic [NumPhyLanes-1:0] lane_ok_a;
   logic [NumPhyLanes-1:0] lane_ok_b;
 
+  // The gate-level run puts the synthesized netlist at end A (dv/gate/link.f)
+`ifdef KZ_TB_LINK_A_NETLIST
+  kz_link_netlist u_link_a (
+`else
   kz_link u_link_a (
+`endif
     .clk_i          (clk),
     .rst_ni         (end_a.rst_n),
     .router_flit_i  (end_a.router_flit_i),
@@ -107,6 +112,11 @@ module tb_link;
     $finish;
   endfunction
 
+  // Coverage samples at the falling edge, when the pins and the PHY model have settled
+  always @(negedge clk)
+    if (kz_link_tb_pkg::coverage != null)
+      kz_link_tb_pkg::coverage.step(u_link_a.duplicate, u_link_b.duplicate);
+
   // Watchdog: a test that hangs fails here
   int unsigned max_cycles = 200000;
   always @(posedge clk)
@@ -128,6 +138,7 @@ module tb_link;
     kz_link_tb_pkg::phy_vif[0] = phy_ab;
     kz_link_tb_pkg::phy_vif[1] = phy_ba;
 
+    kz_link_tb_pkg::coverage = new();
     env = new();
     tests = new(env);
     fork

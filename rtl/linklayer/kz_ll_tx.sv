@@ -73,20 +73,29 @@ module kz_ll_tx
 
   typedef struct packed {
     logic  found;
-    slot_t offset;
+    logic  wrap;
+    slot_t slot;
   } oldest_t;
 
-  // Oldest marked slot of the window [first, first + count), as an offset
-  function automatic oldest_t oldest_marked(input slot_mask_t marks, input slot_t first,
-                                            input seq_t count);
-    slot_mask_t rotated;
+  // Oldest marked slot from the acknowledged one on, wrapping once. Marks are
+  // cleared as their slots are freed, so every mark lies in the window, and the
+  // search needs neither a rotation nor the window's length.
+  function automatic oldest_t oldest_marked(input slot_mask_t marks, input slot_t first);
+    slot_mask_t upper;
     oldest_t    oldest;
-    rotated = slot_mask_t'({marks, marks} >> first);
-    oldest  = '0;
-    for (int offset = Depth - 1; offset >= 0; offset--) begin
-      if (rotated[offset] && seq_t'(offset) < count) begin
-        oldest.found  = 1'b1;
-        oldest.offset = slot_t'(offset);
+    upper  = marks & ~((slot_mask_t'(1) << first) - 1'b1);
+    oldest = '0;
+    for (int slot = Depth - 1; slot >= 0; slot--) begin
+      if (marks[slot]) begin
+        oldest.found = 1'b1;
+        oldest.wrap  = 1'b1;
+        oldest.slot  = slot_t'(slot);
+      end
+    end
+    for (int slot = Depth - 1; slot >= 0; slot--) begin
+      if (upper[slot]) begin
+        oldest.wrap = 1'b0;
+        oldest.slot = slot_t'(slot);
       end
     end
     return oldest;
@@ -127,10 +136,12 @@ module kz_ll_tx
   payload_t       ram_rdata;
   payload_t       pick_payload;
   logic           ack_accepted;
+  logic           ack_beyond;
   logic           progress;
   logic           resume_in_range;
   logic           resume;
   slot_mask_t     nak_mask;
+  slot_mask_t     freed_mask;
   slot_mask_t     pick_onehot;
   oldest_t        oldest_all;
   oldest_t        oldest_other;
@@ -173,15 +184,21 @@ module kz_ll_tx
   assign advance = (load_pick && !pick_q.replay) || bypass;
   assign pick_payload = pick_q.forward ? hold_q : ram_rdata;
 
-  // Acknowledgment and resume
-  assign ack_accepted = peer_i.valid && seq_distance(tx_ack_q, peer_i.ack) <= sent_count;
-  assign progress = ack_accepted && peer_i.ack != tx_ack_q;
+  // Acknowledgment and resume. After a retrain the partner can acknowledge
+  // flits that it held before and that we have not sent again yet. Such an ack
+  // frees them and moves tx_send past them, because their credits come back in
+  // the same flit and the router may fill their slots at once.
+  assign ack_accepted = peer_i.valid && seq_distance(tx_ack_q, peer_i.ack) <= stored_count;
+  assign ack_beyond = ack_accepted && seq_distance(tx_ack_q, peer_i.ack) > sent_count;
+  // Every ack lies in the window (a_ack_in_window), so progress needs only the
+  // compare, which keeps the window check off the timer's paths
+  assign progress = peer_i.valid && peer_i.ack != tx_ack_q;
   assign resume_in_range = seq_distance(tx_ack_q, resume_seq_i) <= stored_count;
   assign resume = resume_i && resume_in_range;
 
   always_comb begin
     tx_next_d = tx_next_q + seq_t'(router_write);
-    tx_send_d = tx_send_q + seq_t'(advance);
+    tx_send_d = ack_beyond ? peer_i.ack : tx_send_q + seq_t'(advance);
     tx_ack_d  = ack_accepted ? peer_i.ack : tx_ack_q;
     if (resume) begin
       tx_ack_d  = resume_seq_i;
@@ -207,14 +224,15 @@ module kz_ll_tx
   end
 
   // NAKed numbers still in the window, against the acknowledgment before this
-  // cycle's. A mark left on a slot that this cycle frees lies outside every
-  // later window and is cleared when the slot is written again.
+  // cycle's, and the slots that this cycle's acknowledgment frees. The ack is
+  // taken first, so a NAK never marks a freed slot.
   always_comb begin
     seq_t nak_start;
     nak_start = seq_distance(tx_ack_q, peer_i.nak.first);
     for (int unsigned slot = 0; slot < Depth; slot++) begin
       seq_t offset;
       offset = seq_t'(slot_t'(slot) - ack_slot);
+      freed_mask[slot] = ack_accepted && offset < seq_distance(tx_ack_q, peer_i.ack);
       nak_mask[slot] = peer_i.valid && peer_i.nak.valid && offset < sent_count &&
         seq_distance(nak_start, offset) <= seq_t'(peer_i.nak.count_minus_one);
     end
@@ -244,7 +262,7 @@ module kz_ll_tx
   // Replay marks. Sending a flit clears its mark even when a NAK names it
   // again in the same cycle, because it is on its way.
   always_comb begin
-    mark_d = mark_q | nak_mask;
+    mark_d = (mark_q | nak_mask) & ~freed_mask;
     if (timer_mark) begin
       mark_d[ack_slot] = 1'b1;
     end
@@ -290,8 +308,8 @@ module kz_ll_tx
     pick_onehot[pick_q.seq[SlotWidth-1:0]] = 1'b1;
   end
 
-  assign oldest_all = oldest_marked(mark_q, ack_slot, sent_count);
-  assign oldest_other = oldest_marked(mark_q & ~pick_onehot, ack_slot, sent_count);
+  assign oldest_all = oldest_marked(mark_q, ack_slot);
+  assign oldest_other = oldest_marked(mark_q & ~pick_onehot, ack_slot);
   assign oldest = load_replay ? oldest_other : oldest_all;
 
   always_comb begin
@@ -299,7 +317,7 @@ module kz_ll_tx
     if (oldest.found && !resume) begin
       pick_d.valid  = 1'b1;
       pick_d.replay = 1'b1;
-      pick_d.seq    = tx_ack_q + seq_t'(oldest.offset);
+      pick_d.seq    = {tx_ack_q[SeqWidth-1] ^ oldest.wrap, oldest.slot};
     end else if (tx_send_d != tx_next_d) begin
       pick_d.valid   = 1'b1;
       pick_d.forward = tx_send_d == tx_next_q;
@@ -455,13 +473,13 @@ module kz_ll_tx
 
   // Assertions
 `ifndef SYNTHESIS
-  localparam bit DepthFits = Depth == (1 << SlotWidth) && Depth <= Window &&
+  localparam bit DepthFits = Depth == (1 << SlotWidth) && Depth == Window &&
       MaxOccupancy < Depth;
 
   initial begin
     a_depth_fits :
     assert (DepthFits)
-    else $fatal(1, "replay depth must be a power of two within the window, above the credits");
+    else $fatal(1, "replay depth must be half the sequence space and above the credits");
   end
 
   a_occupancy_bounded :
@@ -472,6 +490,10 @@ module kz_ll_tx
   a_replay_in_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     load_replay |-> seq_distance(tx_ack_q, pick_q.seq) < sent_count);
+  // Acks come in order over the link, and a resume takes the partner's own number
+  a_ack_in_window :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    peer_i.valid && !link_reset_i |-> seq_distance(tx_ack_q, peer_i.ack) <= stored_count);
   a_take_while_active :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flit_take_i |-> active_i);
   a_no_flit_when_full :
