@@ -439,7 +439,9 @@ class kz_tb_tests_link extends kz_tb_tests_long;
       kz_tb_pkg::tb_error($sformatf("link_fault: link_up low at both ends %0d cycles after the fault, limit %0d",
                                     fall_wait, DropLimit));
 
-    // While one direction still works, the two ends drop within the specification's skew
+    // While one direction still works, the two ends drop within the specification's skew. The
+    // link monitors record an edge at the clock edge after it, so the skew is read a cycle later.
+    env.wait_cycles(1);
     fall_skew = int'(kz_tb_pkg::link_fall_cycle[near_end]) - int'(kz_tb_pkg::link_fall_cycle[other_end]);
     if (fall_skew < 0) fall_skew = -fall_skew;
     if (kind != "cable" && fall_skew > 8)
@@ -474,6 +476,7 @@ class kz_tb_tests_link extends kz_tb_tests_long;
     if (env.net.link_up[near_end] !== 1'b1 || env.net.link_up[other_end] !== 1'b1)
       kz_tb_pkg::tb_error($sformatf("link_fault: link_up not back at both ends %0d cycles after the return",
                                     rise_wait));
+    env.wait_cycles(1);
     rise_skew = int'(kz_tb_pkg::link_rise_cycle[near_end]) - int'(kz_tb_pkg::link_rise_cycle[other_end]);
     if (rise_skew < 0) rise_skew = -rise_skew;
     wait_learned(plusarg("settle_limit", 20000));

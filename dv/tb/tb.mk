@@ -24,7 +24,8 @@ net_tb_f = $(or $(NET_TB_F_$(1)),$(NET_TB_F))
 $(NET_LL_F): $(NET_TB_F) $(KZ_ROOT)/dv/tb/tb_link_layer.f $(KZ_ROOT)/rtl/kz_link.f $(KZ_ROOT)/rtl/kz_router.f
 	@mkdir -p $(dir $@)
 	@( cat $(NET_TB_F); grep -vxFf $(KZ_ROOT)/rtl/kz_router.f $(KZ_ROOT)/rtl/kz_link.f; \
-	   cat $(KZ_ROOT)/dv/tb/tb_link_layer.f ) > $@
+	   cat $(KZ_ROOT)/dv/tb/tb_link_layer.f ) > $@.tmp
+	@mv $@.tmp $@
 
 # $(call net_test,NAME,BUILD,SEED,PLUSARGS)
 define net_test
