@@ -213,7 +213,7 @@ class kz_tb_env;
 `ifdef KZ_TB_LINK_LAYER
     int unsigned trained;
     links.wait_trained(trained);
-    $display("links: every live link layer up %0d cycles after the last router enable", trained);
+    $display("links: every live link layer up %0d cycles after the routers were configured", trained);
 `endif
     wait_cycles(settle);
     check_link_status();
