@@ -122,8 +122,9 @@ $(eval $(call net_test,link_bit_errors_3d,link3d,124,+test=link_bit_errors +cycl
 $(eval $(call net_test,link_cable_death_3d,link3d,125,+test=link_cable_death +cycles=6000))
 $(eval $(call net_test,link_direction_death,link2d,126,+test=link_direction_death +cycles=3000))
 $(eval $(call net_test,link_reset,link2d,127,+test=link_reset +cycles=3000))
+$(eval $(call net_test,link_lane_x1,link2d,128,+test=link_lane_death +lanes=3))
 NET_TESTS_LINK_LONG := link_lane_death_3d link_bit_errors_3d link_cable_death_3d link_direction_death \
-  link_reset
+  link_reset link_lane_x1
 NET_TESTS_LONG += $(NET_TESTS_LINK_LONG)
 
 # The link layer's own lines would count in the router's coverage figures
