@@ -207,13 +207,32 @@ Tests that fail:
 - None in CI: every test of `make test-net` passes in the simulator and in
   Verilator.
 - `reinject_load_3d` (`make test-net-long`, 4x4x4 at 0.4 flits/node/cycle)
-  fails because the testbench's user model overflows its reinjection store of
-  64 packets: 2,104 packets were ejected as lost escape paths and 55 by the
-  escape timeout, and the fullest store reached 127 packets. The router follows
-  its specification here (ejected packets are not lost and the user must size
-  the store, see the reinjection item below), but the number of ejections under
-  this load has not been examined, and whether the test passed before this
-  release is not known, because it was not run then.
+  failed on the release tree because the testbench's user model treated a full
+  reinjection store of 64 packets as an error (2,104 lost-path ejections, 55
+  escape timeouts, fullest store 127 packets). The user model now drops and
+  counts an ejected packet when its store is full, as the specification allows,
+  and the test passes with 93 packets dropped, all of them lost-path ejections
+  (2,069 lost-path ejections and 55 timeouts in that run). The ejections come
+  from the old tables and not from a router defect. Both failed links end at
+  router (2, 1, 0). Until the new tables are committed, an adaptive head at one
+  of the three routers on those links whose minimal ports are all on failed
+  links is parked, recovered after the test's blocked-head threshold of 2 cycles
+  and ejected, because the old up*/down* entry for its destination has no other
+  port (five router and destination pairs). Its user sends it again from the
+  same router, where the same thing happens, so one packet was ejected up to 30
+  times in the run with 2,104 ejections. The scoreboard now checks every
+  lost-path ejection against the table entries the router was loaded with and
+  its link pins, and in every case the legal ports of the old entry were down
+  for the whole stay. The count follows from how long the old tables stay
+  current, at about a quarter of an ejection per cycle in both sizes. On 4x4x1
+  (`reinject_load`) the firmware reads the fault reports at once and starts the
+  change 1,500 cycles (the test's settle time) after the second one, so
+  ejections run from cycle 832 to 3,067 (550 ejections, fullest store 52). On
+  4x4x4 the firmware node is still reading the 384 bring-up reports when the
+  links fail, and the change takes 1,281 cycles instead of 344, so ejections run
+  from cycle 1,362 to 9,164 (2,104 ejections). The escape timeouts grow with the
+  change in the same way (18 against 55). Details are in "Kolwezi-RTR
+  verification", section "Reinjection under load".
 
 Missed targets and checks not run in full:
 
@@ -276,7 +295,7 @@ Defects and weaknesses:
   rule the user must follow instead (accept egress regardless of ingress, size
   the store for the longest time reinjection can be blocked, drop and count
   when it is full). In the network test `reinject_load` the store of one node
-  reached 41 packets.
+  reached 52 packets.
 - Routers send a fault report for every link that comes up at bring-up, so on
   4x4x4 the firmware node reads about 380 reports before it handles the first
   fault, and the first change takes over 4,700 cycles to its last commit
@@ -354,6 +373,7 @@ in the team simulator, and from synthesis and layout on ASAP7.
 | Cable death | `link_up` low at both ends within 64 cycles, skew at most 8 | 5 cycles at each end, skew 0 | `make perf-link` (`cable_death`) |
 | Both ends enabled to `link_up` | within TestTime + 128 = 192 cycles, skew at most 8 | 91 to 95 cycles, skew 0 | `make perf-link` (`enable`) |
 | Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack | +58.5 ps (transmitter, tx_ack into the replay timer's bookkeeping); 14,259 cells, 2,416 registers, 6 register-file macros, 2,631 um2 | `make synth-link` |
+| Formal proofs of the link layer | proved, or bounded with the depth stated | 5 jobs pass: 3 proofs (credit counts of the transmitter, credit pulses of the receiver, CRC Hamming distance of at least 4) and 2 bounded checks (transmitter replay and window bound to 24 cycles, receiver order to 20) | `make formal` |
 | Line and branch coverage of `rtl/linklayer` | at least 90% each | lines 97.4% (920 of 945), branches 95.4% (349 of 366), over the 51 link tests and `unit_ll_crc` in Verilator, with the exclusions of `dv/cov/exclusions.txt`; `kz_ll_ctrl.sv` alone has 86.8% of its branches | `make coverage` (`coverage_link`) |
 | Cover points of the link test plan | each hit or listed with a reason | 74 of 75 bins hit, the other listed in `dv/cov/points/link_known.txt` (cannot occur) | `make coverage` (`coverage_link`) |
 | Layout, ASAP7, 533 MHz (1.876 ns), flat, after extraction | no negative setup or hold slack at the slow (WC) and fast (BC) corners, every net routed, no router DRC violation | setup +349.3 ps (WC) and +743.7 ps (BC), hold +36.6 ps (WC) and +20.9 ps (BC), no failing endpoint, 0 unrouted nets, 0 DRC violations | `make pnr-link` |
@@ -377,7 +397,11 @@ equivalence check needs (14,319 cells, +14.1 ps with ideal clocks).
 Every feature of the link layer's specification is built and passes its own
 testbench. The items below are checks not yet run, limits and weaknesses.
 
-- Formal proofs of the link layer have not been run.
+- Two of the five link proofs are bounded, not full: the transmitter's replay
+  properties to 24 cycles and the receiver's order to 20 (`make formal`,
+  `formal/linklayer`). Neither converged as a full proof with the buffers at
+  their 32 slots, and neither depth reaches the wrap of the 64 sequence
+  numbers, which simulation covers (`link_seq_wrap`, the random tests).
 - Line coverage counts every link test but not the receiver's unit testbench,
   whose Verilator build did not finish. `kz_ll_ctrl.sv` reaches 86.8% of its
   branches: Verilator does not count arms of its width and lane functions that
