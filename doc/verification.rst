@@ -190,6 +190,51 @@ test ``X`` on that build, and ``X_3d`` runs it on 4x4x4.
        budget of 2), none of them in a make list yet
      -
 
+Network on link layers
+----------------------
+
+The builds ``link2d`` and ``link3d`` (define ``KZ_TB_LINK_LAYER``) put a pair of
+link layers and the link testbench's PHY models on every link in place of the
+link model, so the routers see the link layer's ``link_up``, credits and
+latency. Each PHY gets the drawn link latency less the link layer's three
+cycles, so the routers still see links of 4 to 6 cycles. The firmware class
+enables every link layer over its own APB port and reads its status and
+counters. The scoreboard's checks are those of the other builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``link_lane_death`` (4x4x1, CI), ``link_lane_death_3d``, ``link_lane_x1``
+     - a lane and then a second lane of one direction of a busy link die
+       loudly under 0.3 load (``link_lane_x1``: three lanes, down to x1).
+       No packet is lost, no fault report is sent, ``link_up`` stays high at
+       both ends, and the width change shows in ``STATUS`` and
+       ``WIDTH_CHANGES``.
+   * - ``link_bit_errors`` (CI), ``link_bit_errors_3d``
+     - one link flit in 1,000 corrupted on every link under 0.3 load. Nothing
+       is lost or delivered corrupted, and ``CRC_ERRORS`` equals the
+       corrupted flits.
+   * - ``link_cable_death`` (CI), ``link_cable_death_3d``
+     - a whole cable dies at a random cycle under 0.3 load. Both routers see
+       ``link_up`` drop, the fault report reaches the firmware node, the full
+       firmware loop runs, and the cable's return is taken back into the
+       tables.
+   * - ``link_direction_death``, ``link_reset``
+     - one direction of a cable dies, and one link layer is reset alone under
+       traffic
+   * - ``link_uniform``, ``link_latency_2d``, ``link_latency_3d`` (``make perf``)
+     - uniform traffic at 0.5 on 4x4x4, and the zero-load latency per hop with
+       the link layer's share
+
+The router makes a fault report when one of its ports goes live or drops, and
+the scoreboard takes that cycle as the start of the report's stay. The links
+of one router come up a few cycles apart on link layers, so a bring-up report
+can be made before its only legal port is live and is ejected at its source,
+which the specification allows.
+
 Reinjection under load
 ----------------------
 

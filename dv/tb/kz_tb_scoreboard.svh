@@ -446,7 +446,7 @@ class kz_tb_scoreboard;
         int unsigned live_from = pin_rises[link_end][k] + delay;
         int unsigned live_upto = k < pin_falls[link_end].size() ? pin_falls[link_end][k] : Open;
         if (every ? (live_from + 1 <= from && live_upto > upto + 1)
-                  : (live_from <= upto + 1 && live_upto + 1 >= from))
+                  : (live_from <= upto + 1 && (live_upto == Open || live_upto + 1 >= from)))
           mask[port-1] = 1;
       end
     end
@@ -625,7 +625,27 @@ class kz_tb_scoreboard;
       error($sformatf("node %03h: link-down report for port %0d, which never went down", node,
                       port));
     return new_control(node, int'(header.dest), data[127:48], 1'b0, 0,
-                       cycle > 0 ? cycle - 1 : 0);
+                       report_made(node, port, data[51:48] == kz_pkg::ReportLinkDown, cycle));
+  endfunction
+
+  // The router makes a report when its port goes live or drops, which the testbench sees only
+  // at the pins, so its stay starts then. Links of one router can come up cycles apart, and a
+  // report made before its legal port is live is ejected at its source, as it may be.
+  function int unsigned report_made(int node, int port, bit down, int unsigned cycle);
+    int unsigned delay = kz_pkg::KzDefaultCfg.LinkHoldCycles + kz_pkg::KzDefaultCfg.LinkSettleCycles + 1;
+    int unsigned seen = cycle > 0 ? cycle - 1 : 0;
+    int unsigned made = seen;
+    int link_end;
+    if (port < 1 || port > kz_pkg::NumNetPorts || topo.neighbour(node, port) < 0) return seen;
+    link_end = end_of(index_of[node], port);
+    if (down) begin
+      foreach (pin_falls[link_end][k])
+        if (pin_falls[link_end][k] <= seen) made = pin_falls[link_end][k];
+    end else begin
+      foreach (pin_rises[link_end][k])
+        if (pin_rises[link_end][k] + delay <= seen) made = pin_rises[link_end][k] + delay;
+    end
+    return made;
   endfunction
 
   // Record of a head on a link: a control message by its content, a packet by its id

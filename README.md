@@ -395,6 +395,31 @@ are hold buffers (2,269). `make pnr-link`
 synthesizes with every register storing the value of its source, as the
 equivalence check needs (14,319 cells, +14.1 ps with ideal clocks).
 
+### The router network on link layers
+
+The network testbench has builds (`link2d`, `link3d`) in which every link is a
+pair of `kz_link` blocks with PHY models of 1 to 3 cycles per lane, set up by
+the firmware class over each link layer's APB port.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Accepted throughput, 4x4x4 uniform random, no fault | at least 0.5 flits/node/cycle | 0.502 at 0.5 offered, no link-layer error and no retrain | `make perf` (`link_uniform`) |
+| Zero-load head latency per hop | router 4 cycles, link layer 3 + P | 4 + 3 + P on every hop, 9.17 cycles per hop on average on 4x4x1 and 9.15 on 4x4x4 (mean P 2.17 and 2.15) | `make perf` (`link_latency_2d`, `link_latency_3d`) |
+| A lane and then a second lane dying on a busy link, 0.3 load | no packet lost, no fault report, `link_up` high | nothing lost, no report, `link_up` high; traffic at x2 109 cycles after the first death and again 109 after the second (4x4x1), 108 on 4x4x4; x2 to x1 in 115 cycles | `make test-net` (`link_lane_death`), `make test-net-long` (`link_lane_death_3d`, `link_lane_x1`) |
+| One flit in 1,000 corrupted on every link, 0.3 load | nothing lost or corrupted | nothing lost; 137 flits corrupted, 137 CRC errors, 20 replays by NAK, none by the timer (4x4x1); 1,514 corrupted, 239 replays by NAK (4x4x4) | `make test-net` (`link_bit_errors`), `make test-net-long` (`link_bit_errors_3d`) |
+| A cable dying at a random cycle, 0.3 load | routers see `link_up` drop, the firmware loop runs, the cable's return is taken back | both ends down 4 cycles after the fault, two changes each retired, `link_up` back 124 cycles after the lanes returned; 2 packets lost (4x4x1), 1 on 4x4x4 | `make test-net` (`link_cable_death`), `make test-net-long` (`link_cable_death_3d`) |
+| Packets lost per dead cable | a few | 0.75 on average and 2 at most over 16 seeds on 4x4x1 at 0.3 load, in Verilator | `link_cable_death` with seeds 1 to 16, run by hand |
+| One direction dying; one link layer reset alone | as a dead cable | 0 and 2 packets lost | `make test-net-long` (`link_direction_death`, `link_reset`) |
+
+Known issues of this build: every PHY model starts from the same random seed, so
+the bit-error test draws its errors itself and the lanes chosen are alike across
+links; only loud lane deaths are run; the scoreboard predicts arrivals at
+3 + P cycles, which is exact only at x4, so after a width change only the latency
+figures and the epoch timing checks are looser; traffic at the new width is
+measured as the longest gap in arrivals after the death; `link_uniform` fails
+when accepted traffic is below offered, so another seed can fail on sampling
+alone.
+
 ### Known issues of the link layer
 
 Every feature of the link layer's specification is built and passes its own
