@@ -196,8 +196,10 @@ Formal proofs
 The transmitter, the receiver and the CRC also have proofs of their own in
 ``formal/linklayer``, which ``make formal`` runs with the router's. Each job
 wraps one unit in a harness that drives it at its ports, and the first line of
-its ``.sby`` file states whether it is a full proof or a bounded one. Each
-job takes less than three minutes on the shared CI machine.
+its ``.sby`` file states whether it is a full proof or a bounded one. In a CI
+run beside every other check the CRC proof took about six minutes and the
+receiver's order about five. The transmitter's bound is 20 cycles, because its
+run to 24 cycles passed the 15-minute limit of a job there.
 
 .. list-table::
    :header-rows: 1
@@ -211,7 +213,7 @@ job takes less than three minutes on the shared CI machine.
        router's writes, the buffer holds at most 27 flits, new flits go out
        in number order, and a watched flit goes out only while it is held and
        always with its own payload
-     - bounded, 24 cycles
+     - bounded, 20 cycles
    * - ``tx_counts``
      - the credit counts in every link flit are the router pulses taken while
        ``link_up`` is high since the last link reset

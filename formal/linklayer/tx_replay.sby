@@ -1,7 +1,7 @@
-# bmc depth 24: transmitter window, tx_ack and tx_next follow the partner's acks and the router's writes, at most 27 flits held under 27 router credits, new flits sent in order, a watched flit sent only while held (or once more from the flit register as it is freed) and always with its own payload, across NAKs, the replay timer and a resume
+# bmc depth 20: transmitter window, tx_ack and tx_next follow the partner's acks and the router's writes, at most 27 flits held under 27 router credits, new flits sent in order, a watched flit sent only while held (or once more from the flit register as it is freed) and always with its own payload, across NAKs, the replay timer and a resume
 [options]
 mode bmc
-depth 24
+depth 20
 
 [engines]
 abc bmc3

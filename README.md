@@ -376,7 +376,7 @@ in the team simulator, and from synthesis and layout on ASAP7.
 | Cable death | `link_up` low at both ends within 64 cycles, skew at most 8 | 5 cycles at each end, skew 0 | `make perf-link` (`cable_death`) |
 | Both ends enabled to `link_up` | within TestTime + 128 = 192 cycles, skew at most 8 | 91 to 95 cycles, skew 0 | `make perf-link` (`enable`) |
 | Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack | +58.5 ps (transmitter, tx_ack into the replay timer's bookkeeping); 14,259 cells, 2,416 registers, 6 register-file macros, 2,631 um2 | `make synth-link` |
-| Formal proofs of the link layer | proved, or bounded with the depth stated | 5 jobs pass: 3 proofs (credit counts of the transmitter, credit pulses of the receiver, CRC Hamming distance of at least 4) and 2 bounded checks (transmitter replay and window bound to 24 cycles, receiver order to 20) | `make formal` |
+| Formal proofs of the link layer | proved, or bounded with the depth stated | 5 jobs pass: 3 proofs (credit counts of the transmitter, credit pulses of the receiver, CRC Hamming distance of at least 4) and 2 bounded checks (transmitter replay and window bound to 20 cycles, receiver order to 20) | `make formal` |
 | Line and branch coverage of `rtl/linklayer` | at least 90% each | lines 97.4% (920 of 945), branches 95.4% (349 of 366), over the 51 link tests and `unit_ll_crc` in Verilator, with the exclusions of `dv/cov/exclusions.txt`; `kz_ll_ctrl.sv` alone has 86.8% of its branches | `make coverage` (`coverage_link`) |
 | Cover points of the link test plan | each hit or listed with a reason | 74 of 75 bins hit, the other listed in `dv/cov/points/link_known.txt` (cannot occur) | `make coverage` (`coverage_link`) |
 | Layout, ASAP7, 533 MHz (1.876 ns), flat, after extraction | no negative setup or hold slack at the slow (WC) and fast (BC) corners, every net routed, no router DRC violation | setup +349.3 ps (WC) and +743.7 ps (BC), hold +36.6 ps (WC) and +20.9 ps (BC), no failing endpoint, 0 unrouted nets, 0 DRC violations | `make pnr-link` |
@@ -426,7 +426,7 @@ Every feature of the link layer's specification is built and passes its own
 testbench. The items below are checks not yet run, limits and weaknesses.
 
 - Two of the five link proofs are bounded, not full: the transmitter's replay
-  properties to 24 cycles and the receiver's order to 20 (`make formal`,
+  properties and the receiver's order to 20 cycles each (`make formal`,
   `formal/linklayer`). Neither converged as a full proof with the buffers at
   their 32 slots, and neither depth reaches the wrap of the 64 sequence
   numbers, which simulation covers (`link_seq_wrap`, the random tests).
