@@ -112,10 +112,18 @@ module tb_link;
     $finish;
   endfunction
 
-  // Coverage samples at the falling edge, when the pins and the PHY model have settled
+  // Coverage samples at the falling edge, when the pins and the PHY model have settled.
+  // A netlist at end A has no internal duplicate signal.
+  logic duplicate_a;
+`ifdef KZ_TB_LINK_A_NETLIST
+  assign duplicate_a = 1'b0;
+`else
+  assign duplicate_a = u_link_a.duplicate;
+`endif
+
   always @(negedge clk)
     if (kz_link_tb_pkg::coverage != null)
-      kz_link_tb_pkg::coverage.step(u_link_a.duplicate, u_link_b.duplicate);
+      kz_link_tb_pkg::coverage.step(duplicate_a, u_link_b.duplicate);
 
   // Watchdog: a test that hangs fails here
   int unsigned max_cycles = 200000;

@@ -379,21 +379,19 @@ in the team simulator, and from synthesis and layout on ASAP7.
 | Formal proofs of the link layer | proved, or bounded with the depth stated | 5 jobs pass: 3 proofs (credit counts of the transmitter, credit pulses of the receiver, CRC Hamming distance of at least 4) and 2 bounded checks (transmitter replay and window bound to 20 cycles, receiver order to 20) | `make formal` |
 | Line and branch coverage of `rtl/linklayer` | at least 90% each | lines 97.4% (920 of 945), branches 95.4% (349 of 366), over the 51 link tests and `unit_ll_crc` in Verilator, with the exclusions of `dv/cov/exclusions.txt`; `kz_ll_ctrl.sv` alone has 86.8% of its branches | `make coverage` (`coverage_link`) |
 | Cover points of the link test plan | each hit or listed with a reason | 74 of 75 bins hit, the other listed in `dv/cov/points/link_known.txt` (cannot occur) | `make coverage` (`coverage_link`) |
-| Layout, ASAP7, 533 MHz (1.876 ns), flat, after extraction | no negative setup or hold slack at the slow (WC) and fast (BC) corners, every net routed, no router DRC violation | setup +349.3 ps (WC) and +743.7 ps (BC), hold +36.6 ps (WC) and +20.9 ps (BC), no failing endpoint, 0 unrouted nets, 0 DRC violations | `make pnr-link` |
-| Layout size | | 18,628 cells without fill and tap cells (2,416 registers, 6 register-file macros), 3,129 um2, 46% utilization, layout 87 s on three cores on a shared machine | `make pnr-link` |
-| Equivalence of the routed netlist to the RTL, buffer macros compared at their pins | proved, exit 0 | equivalent (exit 0), 6 macros compared at their pins, no unknown value taken as a don't-care, 18 s | `make pnr-link` |
-| Gate-level tests of the synthesized netlist | one link test with end A as the netlist, every control output known from the first clock in reset | `gate_link` (`link_smoke`, 1,684 flits A to B and 1,596 B to A, nothing lost) and `gate_reset` pass, and `link_random_1` passes as `gate_link` too | `make pnr-link`, `make pnr-link-gate PNR_LINK_GATE_TEST=random_1` |
+| Layout, ASAP7, 533 MHz (1.876 ns), flat, after extraction | no negative setup or hold slack at the slow (WC) and fast (BC) corners, every net routed, no router DRC violation | setup +369.0 ps (WC) and +745.9 ps (BC), hold +38.1 ps (WC) and +19.5 ps (BC), no failing endpoint, 0 unrouted nets, 0 DRC violations | `make pnr-link` |
+| Layout size | | 18,777 cells without fill and tap cells (2,416 registers, 6 register-file macros), 3,148 um2, 46% utilization, layout 205 s on three cores on a shared machine | `make pnr-link` |
+| Equivalence of the routed netlist to the RTL, buffer macros compared at their pins | proved, exit 0 | equivalent (exit 0), 6 macros compared at their pins, no unknown value taken as a don't-care | `make pnr-link` |
+| Gate-level tests of the synthesized netlist | one link test with end A as the netlist, every control output known from the first clock in reset | `gate_link` (`link_smoke`, 1,592 flits A to B and 1,633 B to A, nothing lost) and `gate_reset` pass; `link_random_1` as `gate_link` passed on the RTL before the last two transmitter changes and was not run again | `make pnr-link`, `make pnr-link-gate PNR_LINK_GATE_TEST=random_1` |
 
 The layout is timed as the router's, after extraction with propagated clocks
 and with the reset timed from clock tree synthesis on (`syn/kz_link_reset.sdc`).
-The worst setup path at the slow corner runs from the controller's
-`u_ctrl.own_lanes_q[0]` into the receiver's `u_rx.nak_req_q[2]` (+349.3 ps),
-the path that synthesis also names as its latest. The worst hold path at the
-fast corner runs from `router_flit_i[112]` into the transmitter's
-`u_tx.body_q[112]` (+20.9 ps). About half of the 4,309 cells that layout adds
-are hold buffers (2,269). `make pnr-link`
-synthesizes with every register storing the value of its source, as the
-equivalence check needs (14,319 cells, +14.1 ps with ideal clocks).
+The worst hold path at the fast corner is the reset's removal check into a
+receive-lane register (+19.5 ps). `make pnr-link` synthesizes with every
+register storing the value of its source, as the equivalence check needs
+(14,343 cells); that netlist shows -19.6 ps with ideal clocks before any
+repair, against +58.5 ps for `make synth-link`, and the layout closes it with
+the margins above.
 
 ### The router network on link layers
 
