@@ -214,8 +214,15 @@ figures, limits and weaknesses.
 
 Tests that fail:
 
-- None in CI: every test of `make test-net` passes in the simulator and in
+- None in CI: every test of `make test-net` and `make test-link` passes in the
+  simulator, and every network and link test that coverage runs passes in
   Verilator.
+- `net_vl_link_lane_death`, `net_vl_link_bit_errors` and
+  `net_vl_link_cable_death` (`make test-net-verilator`, outside CI) failed on
+  the scoreboard's lost-path check, which took a fault report's pop at the
+  mailbox as the start of its stay. The check now starts the stay when the
+  report's port goes live or drops, and the same tests pass in the simulator
+  (`make test-net`); they were not run again in Verilator.
 - `reinject_load_3d` (`make test-net-long`, 4x4x4 at 0.4 flits/node/cycle)
   failed on the release tree because the testbench's user model treated a full
   reinjection store of 64 packets as an error (2,104 lost-path ejections, 55
