@@ -122,6 +122,8 @@ class kz_tb_scoreboard;
   bit          pin_up[kz_tb_pkg::MaxEnds];
   int unsigned pin_rises[kz_tb_pkg::MaxEnds][$];
   int unsigned pin_falls[kz_tb_pkg::MaxEnds][$];
+  // Earliest cycle a router's own report can have been made, by packet id
+  int unsigned report_made_at[int unsigned];
 
   // Lost-path ejections by what the router had, and how often one packet was ejected
   int unsigned lost_kinds[NumLost];
@@ -477,7 +479,8 @@ class kz_tb_scoreboard;
   function void record_lost_path(int node, kz_tb_packet packet, kz_pkg::kz_header_t header,
                                  int unsigned cycle);
     int index = index_of[node];
-    int unsigned from = stay_start(packet);
+    int unsigned from = report_made_at.exists(packet.id) && report_made_at[packet.id] < stay_start(packet) ?
+                        report_made_at[packet.id] : stay_start(packet);
     bit recovered = packet.in_lane == int'(kz_pkg::LaneAdaptive);
     bit phase = !recovered && packet.phase;
     bit [5:0] built = 6'(model.built_ports(node));
@@ -617,6 +620,7 @@ class kz_tb_scoreboard;
   function kz_tb_packet report_seen(int node, bit [127:0] data, int unsigned cycle);
     kz_pkg::kz_header_t header = kz_pkg::header_of(data);
     int port = int'(data[54:52]);
+    kz_tb_packet packet;
     reports++;
     if (topo.neighbour(node, port) < 0)
       error($sformatf("node %03h: fault report names port %0d, which has no link", node, port));
@@ -624,13 +628,17 @@ class kz_tb_scoreboard;
              down_ever[node][port-1]))
       error($sformatf("node %03h: link-down report for port %0d, which never went down", node,
                       port));
-    return new_control(node, int'(header.dest), data[127:48], 1'b0, 0,
-                       report_made(node, port, data[51:48] == kz_pkg::ReportLinkDown, cycle));
+    packet = new_control(node, int'(header.dest), data[127:48], 1'b0, 0,
+                         cycle > 0 ? cycle - 1 : 0);
+    report_made_at[packet.id] = report_made(node, port, data[51:48] == kz_pkg::ReportLinkDown,
+                                            cycle);
+    return packet;
   endfunction
 
-  // The router makes a report when its port goes live or drops, which the testbench sees only
-  // at the pins, so its stay starts then. Links of one router can come up cycles apart, and a
-  // report made before its legal port is live is ejected at its source, as it may be.
+  // The router makes a report no earlier than its port goes live or drops, which the testbench
+  // sees only at the pins. The lost-path check starts a report's stay there, because the links
+  // of one router can come up cycles apart, and a report made before its legal port is live is
+  // ejected at its source, as it may be.
   function int unsigned report_made(int node, int port, bit down, int unsigned cycle);
     int unsigned delay = kz_pkg::KzDefaultCfg.LinkHoldCycles + kz_pkg::KzDefaultCfg.LinkSettleCycles + 1;
     int unsigned seen = cycle > 0 ? cycle - 1 : 0;

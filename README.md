@@ -129,7 +129,7 @@ on 4x4x1 (z links absent) or 4x4x4 as stated.
 | Line and branch coverage of `rtl/`, full build | at least 90% each | lines 99.4% (1,839 of 1,850), branches 97.5% (626 of 642), over the unit testbenches of seven units and every network test of `make test-net` in Verilator, with the exclusions of `dv/cov/exclusions.txt` | `make coverage` |
 | Cover points of the test plan | each hit or listed with a reason | 155 of 170 bins hit, the other 15 listed in `dv/cov/points/known.txt` with their reasons (8 cannot occur, 7 are reachable but not hit, see the known issues) | `make coverage` |
 | Formal proofs | proved, or bounded with the depth stated | 17 jobs pass: 13 proofs (input lane credits, order at depth 2 and what it shows, output port credit bounds, allocator exclusive ownership, switch allocator fairness (a firm adaptive request that keeps its output is granted within 22 cycles), reconfiguration controller bank rules and drain check, escape lookup by its own bank, mailbox receive FIFO, event FIFO) and 4 bounded checks (input lane order at depth 4 to 15 cycles, held heads to 14, switch order to 7, progress to 12) | `make formal` |
-| Mutants | each killed, or proved equivalent, at most two waived | 42 rows (half in control logic): 41 killed, one (M33) proved equivalent with eqy, none waived | `make mutants` |
+| Mutants | each killed, or proved equivalent, at most two waived | 57 rows, 42 in the router and 15 in the link layer (29 in control logic): 54 killed, one (M33) proved equivalent with eqy, two waived with a reason each (M53, M56, both in the link layer) | `make mutants` |
 
 The layout is timed after extraction of the routed wires, with propagated
 clocks, and the reset is timed for recovery and removal from clock tree
