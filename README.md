@@ -199,12 +199,14 @@ reports. Later link changes took 625 to 650 cycles to the last commit and
 1,261 to 1,297 to the retire, and the node death 1,309 and 1,945.
 
 CI (`.ci/run`, which calls `make ci`) runs lint and the synthesis lint on the
-three builds, 11 unit testbenches and the 67 network tests of `make test-net`
-in the simulator, the same network tests and seven unit testbenches in
-Verilator for coverage, the 16 formal jobs and the 42 mutants. On a clean
-clone it took 42 minutes on eight cores, with one long network run sharing the
-machine, against the half hour aimed at. Its summary counted 156 results passed
-and none failed.
+three router builds and the link layer, 13 unit testbenches, the 73 network
+tests of `make test-net` and the 51 link tests of `make test-link` in the
+simulator, 70 network tests, 51 link tests and nine unit testbenches in
+Verilator for coverage, the 22 formal jobs and the 57 mutants. On a clean clone
+it took 25 minutes 13 seconds on eight cores with nothing else on the machine.
+Its summary counted 271 results passed and none failed. About five of those
+minutes build the Verilator binary of the 4x4x1 network on link layers, whose
+tests coverage then leaves out; that build could be dropped from CI.
 
 ## Known issues
 
