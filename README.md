@@ -204,9 +204,10 @@ tests of `make test-net` and the 51 link tests of `make test-link` in the
 simulator, 70 network tests, 51 link tests and nine unit testbenches in
 Verilator for coverage, the 22 formal jobs and the 57 mutants. On a clean clone
 it took 25 minutes 13 seconds on eight cores with nothing else on the machine.
-Its summary counted 271 results passed and none failed. About five of those
-minutes build the Verilator binary of the 4x4x1 network on link layers, whose
-tests coverage then leaves out; that build could be dropped from CI.
+Its summary counted 271 results passed and none failed. CI also builds the
+Verilator binary of the 4x4x1 network on link layers, three to five minutes of
+build when it was timed alone on a shared machine, although coverage leaves its
+tests out; that build could be dropped from CI.
 
 ## Known issues
 
