@@ -426,7 +426,9 @@ links; only loud lane deaths are run; the scoreboard predicts arrivals at
 figures and the epoch timing checks are looser; traffic at the new width is
 measured as the longest gap in arrivals after the death; `link_uniform` fails
 when accepted traffic is below offered, so another seed can fail on sampling
-alone.
+alone. The runs of `make test-net-long` on this build passed with a first form of the
+scoreboard's fix for router reports and were not run again with its final form,
+which differs only in a report's arrival cycle.
 
 ### Known issues of the link layer
 
