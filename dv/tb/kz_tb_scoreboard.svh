@@ -74,6 +74,9 @@ class kz_tb_scoreboard;
 
   // Open span
   localparam int unsigned Open = 32'hFFFF_FFFF;
+  // Cycles from a link_up rise at the pins to the port's first flit or credit
+  localparam int unsigned LiveDelay = kz_pkg::KzDefaultCfg.LinkHoldCycles +
+                                      kz_pkg::KzDefaultCfg.LinkSettleCycles + 1;
 
   kz_topology     topo;
   kz_fw_tables    tables;
@@ -440,12 +443,11 @@ class kz_tb_scoreboard;
   // sends from the hold and settle time after its link_up rose until the cycle it falls. The
   // window is widened by a cycle each way, because the pins are sampled between edges.
   function bit [5:0] ports_live(int index, int unsigned from, int unsigned upto, bit every);
-    int unsigned delay = kz_pkg::KzDefaultCfg.LinkHoldCycles + kz_pkg::KzDefaultCfg.LinkSettleCycles + 1;
     bit [5:0] mask = '0;
     for (int port = 1; port <= kz_pkg::NumNetPorts; port++) begin
       int link_end = end_of(index, port);
       foreach (pin_rises[link_end][k]) begin
-        int unsigned live_from = pin_rises[link_end][k] + delay;
+        int unsigned live_from = pin_rises[link_end][k] + LiveDelay;
         int unsigned live_upto = k < pin_falls[link_end].size() ? pin_falls[link_end][k] : Open;
         if (every ? (live_from + 1 <= from && live_upto > upto + 1)
                   : (live_from <= upto + 1 && (live_upto == Open || live_upto + 1 >= from)))
@@ -640,7 +642,6 @@ class kz_tb_scoreboard;
   // of one router can come up cycles apart, and a report made before its legal port is live is
   // ejected at its source, as it may be.
   function int unsigned report_made(int node, int port, bit down, int unsigned cycle);
-    int unsigned delay = kz_pkg::KzDefaultCfg.LinkHoldCycles + kz_pkg::KzDefaultCfg.LinkSettleCycles + 1;
     int unsigned seen = cycle > 0 ? cycle - 1 : 0;
     int unsigned made = seen;
     int link_end;
@@ -651,7 +652,7 @@ class kz_tb_scoreboard;
         if (pin_falls[link_end][k] <= seen) made = pin_falls[link_end][k];
     end else begin
       foreach (pin_rises[link_end][k])
-        if (pin_rises[link_end][k] + delay <= seen) made = pin_rises[link_end][k] + delay;
+        if (pin_rises[link_end][k] + LiveDelay <= seen) made = pin_rises[link_end][k] + LiveDelay;
     end
     return made;
   endfunction
