@@ -2,6 +2,9 @@
 
 package kz_ar_pkg;
 
+  // Constants serve units and testbenches, and not every unit reads each one
+  /* verilator lint_off UNUSEDPARAM */
+
   import kz_pkg::DataWidth;
   import kz_pkg::HeaderWidth;
   import kz_pkg::NodeWidth;
@@ -414,8 +417,12 @@ package kz_ar_pkg;
   endfunction
 
   // Engine header of a head flit
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic kz_ar_head_t head_of(input logic [DataWidth-1:0] data);
     return kz_ar_head_t'(data[DataWidth-1:HeaderWidth]);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
