@@ -39,6 +39,9 @@ package kz_ar_pkg;
   localparam int unsigned FlitsPerBeat = AxiDataWidth / DataWidth;
   localparam int unsigned PieceShift = $clog2(PieceBytes);
 
+  // Cycles from valid_i to valid_o of the reduction unit
+  localparam int unsigned ReduceLatency = 4;
+
   // Timers and limits set by firmware
   localparam int unsigned TimeWidth = 20;
   localparam int unsigned LimitWidth = 8;
