@@ -1,5 +1,5 @@
-# Synthesis with gatesyn at the ASAP7 slow corner: the router (synth), the link layer (synth-link)
-# and each unit alone (synth-unit-NAME)
+# Synthesis with gatesyn at the ASAP7 slow corner: the router (synth), the link layer (synth-link),
+# the all-reduce engine (synth-ar) and each unit alone (synth-unit-NAME)
 
 # Rules here must not become the default goal of the Makefile
 synth_saved_goal := $(.DEFAULT_GOAL)
@@ -25,6 +25,15 @@ SYNTH_LEFS = \
 LINK_F ?= $(KZ_ROOT)/rtl/kz_link.f
 SYNTH_LINK_LIBS = $(filter-out %/fakeram7_2048x39.lib,$(SYNTH_LIBS)) $(ASAP7_LIB_DIR)/fakeregfile_32x46.lib
 SYNTH_LINK_LEFS = $(filter-out %/fakeram7_2048x39.lef,$(SYNTH_LEFS)) $(ASAP7_DIR)/lef/fakeregfile_32x46.lef
+
+# The all-reduce engine reads its own file list, and its buffers are fakeregfile_128x64 and
+# fakeregfile_64x64 tiles
+AR_F ?= $(KZ_ROOT)/rtl/kz_ar.f
+SYNTH_AR_MACROS := fakeregfile_128x64 fakeregfile_64x64
+SYNTH_AR_LIBS = $(filter-out %/fakeram7_2048x39.lib,$(SYNTH_LIBS)) \
+  $(foreach m,$(SYNTH_AR_MACROS),$(ASAP7_LIB_DIR)/$(m).lib)
+SYNTH_AR_LEFS = $(filter-out %/fakeram7_2048x39.lef,$(SYNTH_LEFS)) \
+  $(foreach m,$(SYNTH_AR_MACROS),$(ASAP7_DIR)/lef/$(m).lef)
 
 # The platform's barred cells, so that layout gets no cell it would refuse
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
@@ -60,9 +69,10 @@ SYNTH_PATHS_XBAR := {-from [ends u_in u_alloc] -to [ends u_out] -avoid [fanin u_
 # The link layer and its units (kz_ll_*, and the RAM wrapper that only it uses) are
 # synthesized with its file list and macro
 synth_is_link = $(filter kz_link kz_ll_% kz_ram_1r1w,$(1))
-synth_filelist = $(if $(call synth_is_link,$(1)),$(LINK_F),$(RTL_F))
-synth_libs = $(if $(call synth_is_link,$(1)),$(SYNTH_LINK_LIBS),$(SYNTH_LIBS))
-synth_lefs = $(if $(call synth_is_link,$(1)),$(SYNTH_LINK_LEFS),$(SYNTH_LEFS))
+synth_is_ar = $(filter kz_ar kz_ar_%,$(1))
+synth_filelist = $(if $(call synth_is_ar,$(1)),$(AR_F),$(if $(call synth_is_link,$(1)),$(LINK_F),$(RTL_F)))
+synth_libs = $(if $(call synth_is_ar,$(1)),$(SYNTH_AR_LIBS),$(if $(call synth_is_link,$(1)),$(SYNTH_LINK_LIBS),$(SYNTH_LIBS)))
+synth_lefs = $(if $(call synth_is_ar,$(1)),$(SYNTH_AR_LEFS),$(if $(call synth_is_link,$(1)),$(SYNTH_LINK_LEFS),$(SYNTH_LEFS)))
 
 synth_reset = $(if $(filter undefined,$(origin SYNTH_RESET_$(1))),rst_ni,$(SYNTH_RESET_$(1)))
 
@@ -87,7 +97,7 @@ synth_report = python3 $(KZ_ROOT)/tools/synth/kz_synth_report.py $(2) --top $(1)
 synth_check_kit = test -n "$(FLOW_HOME)" -a -d "$(ASAP7_LIB_DIR)" \
   || (echo "synthesis: FLOW_HOME does not point at the OpenROAD flow with ASAP7"; exit 1)
 
-.PHONY: synth-link synth-units
+.PHONY: synth-link synth-ar synth-units
 
 synth:
 	@$(synth_check_kit)
@@ -112,6 +122,18 @@ synth-link:
 	@$(call synth_run,kz_link,$(KZ_ROOT)/syn/kz_link.sdc,$(SYNTH_DIR)/link) \
 	  || (tail -n 40 $(SYNTH_DIR)/link/synth.log; exit 1)
 	@$(call synth_report,kz_link,$(SYNTH_DIR)/link,$(SYNTH_DIR)/link/report.txt)
+
+synth-ar:
+	@$(synth_check_kit)
+	@rm -rf $(SYNTH_DIR)/ar
+	@mkdir -p $(SYNTH_DIR)/ar
+	@echo "elab: kz_ar with $(SYNTH_DEFINES)"
+	@$(call elab_lint,kz_ar,$(AR_F),$(addprefix +define+,$(SYNTH_DEFINES)),$(SYNTH_DIR)/ar/elab.log) \
+	  || (cat $(SYNTH_DIR)/ar/elab.log; exit 1)
+	@echo "synthesis: kz_ar, log in $(SYNTH_DIR)/ar/synth.log"
+	@$(call synth_run,kz_ar,$(KZ_ROOT)/syn/kz_ar.sdc,$(SYNTH_DIR)/ar) \
+	  || (tail -n 40 $(SYNTH_DIR)/ar/synth.log; exit 1)
+	@$(call synth_report,kz_ar,$(SYNTH_DIR)/ar,$(SYNTH_DIR)/ar/report.txt)
 
 synth-units: $(addprefix synth-unit-,$(SYNTH_UNITS))
 
