@@ -515,6 +515,19 @@ probe with an abort packet with cause ``DISABLED``, so a member reset in
 mid-collective ends the collective everywhere. Acks, waits, answers and aborts
 that reach a disabled engine are dropped.
 
+An abort packet for a collective number later than the running one lets the
+running one finish. Doorbells are refused from its arrival, and when the running
+collective ends the queue is flushed and the engine halts. The first-error record
+and the halt then name the collective number the abort carried, so every member
+reports the same one, while each completion record keeps its own collective's
+number. An engine remembers the collective numbers of the last four aborts it
+relayed or sent. Once four are remembered it relays no abort for a new number
+until the halt is cleared, which stops two aborts from bouncing between
+neighbours for ever.
+
+Clearing ``CTRL.enable`` while a collective runs ends it with cause
+``DISABLED``, with the abort flood and the halt of any other error.
+
 A dead successor is found by the retry limit, because the router drops packets
 to a dead node at ingress, a dead predecessor by the probe limit, and every
 other member by the flood, so every surviving member halts with the same failed
@@ -540,8 +553,13 @@ Registers
 APB4 accesses take two cycles with no wait states. PSLVERR is returned for an
 address that is not in the table, a write to a read-only register, a doorbell
 while the engine is halted or the queue is full (nothing is queued), and a write
-of ``COLL_START`` while a collective runs or is queued (nothing changes).
-Reserved bits read as 0 and ignore writes.
+of ``COLL_START`` while a collective runs or is queued (nothing changes). A read
+that returns PSLVERR gives 0, and a read of ``DOORBELL`` gives 0 without error.
+Reserved bits read as 0 and ignore writes. Byte strobes are ignored, so every
+write is a whole word. Commands (doorbell, ``COLL_START``, abort, halt clear and
+the pop of ``COMPL``) reach the engine one cycle after their access, and a
+doorbell or ``COLL_START`` write is refused or taken on the state in its access
+cycle.
 
 .. list-table::
    :header-rows: 1
