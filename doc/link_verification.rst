@@ -78,6 +78,9 @@ These checks run in every test.
        model at the end of each test
    * - Assertions
      - the RTL's own, including the window bound of 27
+   * - State sequence
+     - in the state controller tests, the states each end shows on its lanes
+       against the sequence the specification gives for the case
 
 Tests by feature
 ----------------
@@ -127,6 +130,14 @@ Tests by feature
        an APB access in the first cycle after reset), ``link_enable_skew``
    * - Registers and interrupt
      - ``link_regs``, ``link_irq``
+   * - State controller arcs
+     - ``link_disable_train_a``, ``link_disable_train_b``,
+       ``link_disable_retrain_a``, ``link_disable_retrain_b``,
+       ``link_retrain_not_ready_a``, ``link_retrain_not_ready_b``,
+       ``link_retrain_lane_a``, ``link_retrain_lane_b``,
+       ``link_retrain_last_lane_a``, ``link_retrain_last_lane_b``,
+       ``link_config_back_a``, ``link_config_back_b``,
+       ``link_partner_restart_a``, ``link_partner_restart_b``
 
 Every test also checks that each end sent its flag in at least ``FLAG_COUNT``
 consecutive config sets, plus the set of its first Active cycle, before its
@@ -137,6 +148,72 @@ in the first cycle after a reset.
 back and unused, then lane 0 dead loudly. It must end at x1 on lane 2 with
 nothing lost. ``link_lane_back`` brings a lane back and checks that the next
 retrain uses it.
+
+State controller arcs
+~~~~~~~~~~~~~~~~~~~~~
+
+These tests drive the arcs of the link states that the other tests do not
+reach, each started once at A and once at B. The state an end is in is read
+from what its lanes carry, as the specification's table of lane contents
+gives it: test or config sets with their ``retrain`` bit, link flits and
+spare sets in Active, down sets in Down. The first Active cycle still sends a
+config set, so it is counted with the config phase, and the silence after the
+down sets is counted with Down, because the lanes cannot tell it from
+Disabled. A ``STATUS`` read tells those two apart where it matters. Each test
+compares the sequence of both ends with the one expected, and checks the down
+and retrain causes with their counters, the ``link_up`` edges at both ends
+with their skew, and the delivery rules. A config phase is held open with
+``FLAG_COUNT`` at 64, and a case acts 20 cycles into its phase.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case and expected sequence
+   * - ``link_disable_train``
+     - ``CTRL.ENABLE`` cleared in TrainTest, then in TrainConfig of the next
+       training. That end goes Down (firmware) and then Disabled, the partner
+       goes Down (partner) on its down sets and trains again after its
+       back-off, and the end is enabled once the partner is in TrainTest.
+       ``link_up`` stays low until the final training.
+   * - ``link_disable_retrain``
+     - a firmware retrain, and ``CTRL.ENABLE`` cleared at the same end in
+       RetrainTest, then in RetrainConfig. Both ends go Down within 8 cycles,
+       the retrain stays counted, and the link trains again once enabled.
+   * - ``link_retrain_not_ready``
+     - a retrain started by the partner, and the router not ready in
+       RetrainTest, then in RetrainConfig. The end goes Down (router not
+       ready) and stays there until its router is ready. In a third round
+       both routers stay not ready for 66,000 cycles, past the range of the
+       back-off counter. Each end sends exactly ``DOWN_TIME`` down sets, and
+       both show test sets within 5 cycles of their routers being ready.
+   * - ``link_retrain_lane``
+     - a retrain started by the partner. A lane into the end is lost in
+       RetrainTest and the retrain goes on at x2. In the next retrain a lane
+       of the own mask is lost in RetrainConfig, which sends the end back to
+       RetrainTest on ``lane_ok`` and the partner back on the end's test
+       sets, and the link comes up at x2 on the remaining lanes. Nothing is
+       lost and ``link_up`` never falls.
+   * - ``link_retrain_last_lane``
+     - three lanes into the end lost first (x1), then a retrain started by
+       the partner in which the last live lane is lost in RetrainTest, and in
+       a second round in RetrainConfig. The end goes Down (lanes lost) and
+       the partner Down (partner).
+   * - ``link_config_back``
+     - a first training in which a lane into the end is lost in TrainConfig.
+       The end goes back to TrainTest on ``lane_ok``, the partner on the
+       end's test sets, and the link comes up once at x2 into the end.
+   * - ``link_partner_restart``
+     - the partner drops (router not ready for two cycles) while its lanes
+       carry garbage with valid high, and restarts a first training. The end
+       sees only the partner's test sets with ``retrain`` = 0 and goes Down
+       (partner), in Active and in RetrainConfig.
+
+In ``link_partner_restart`` the skew check is off. The partner's drop
+reaches the end only through its test sets, about 40 cycles later, because
+the direction that would carry its down sets is the garbled one. The test
+prints the gap.
 
 Measurements
 ------------
@@ -267,9 +344,11 @@ Coverage
 verdict to ``build/results/coverage_link.result``. The data come from the
 Verilator binary of ``make test-link-verilator``, which is built once with line
 and user coverage and runs every test of ``LINK_TESTS``, and from the unit
-testbench ``unit_ll_crc``. The receiver's unit testbench is left out, because
-Verilator itself runs for more than five minutes on it before any C++ is
-compiled. The link tests exercise the receiver at both ends anyway.
+testbenches ``unit_ll_crc`` and ``unit_ll_rx``. The receiver's testbench keeps
+its model, checks and stimulus in a class, because Verilator copies a module's
+tasks and functions into every caller, and with them in the module it ran for
+more than nine minutes before writing any C++. As a class it builds in about
+half a minute.
 
 Line and branch coverage of ``rtl/linklayer`` and ``rtl/common/kz_ram_1r1w.sv``
 must each reach 90%. Code that cannot run is left out through
@@ -278,7 +357,10 @@ must each reach 90%. Code that cannot run is left out through
 ``build/cov/link_uncovered.txt`` lists what was missed. Note that Verilator
 counts no hit on a branch arm whose only statement returns from a function, so
 ``lanes_of`` and ``width_of`` in ``kz_ll_ctrl.sv`` show missed lines although
-every link-up runs them. We leave them in the figures.
+every link-up runs them. We leave them in the figures. Two arms of the
+controller answer a partner that breaks the protocol, with a good config set
+whose good mask is empty or a resume number outside [tx_ack, tx_next]. The PHY
+model cannot build such a set, so both arms stay missed.
 
 The cover points are covergroups in ``dv/link/kz_link_tb_coverage.svh``,
 sampled at the falling edge of the clock. Register values are taken from every

@@ -40,6 +40,11 @@ class kz_link_tb_env;
   int unsigned taken_base     [2];
   int unsigned delivered_base [2];
 
+  // Link state of each end as its lanes show it, and the states shown since the last clear
+  link_state_e shown       [2];
+  link_state_e shown_trace [2][$];
+  int unsigned shown_cycle [2][$];
+
   // Traffic that a test must move in each direction, in all and after the last drop
   int unsigned min_flits = 500;
   int unsigned min_after_drop = 50;
@@ -61,11 +66,15 @@ class kz_link_tb_env;
       delivered_base[side] = 0;
       ready_low_q[side] = 0;
       ready_low_run[side] = 0;
+      shown[side] = StateDisabled;
     end
   endfunction
 
   // Both routers and the monitor step in one process, so every check sees one consistent cycle
   task run();
+    fork
+      watch_lanes();
+    join_none
     forever begin
       @(posedge pins[EndA].clk_i);
       router[EndA].step(now());
@@ -122,6 +131,78 @@ class kz_link_tb_env;
                                receiver.pending[lane], LaneDepth[lane]));
     end
   endfunction
+
+  // The lanes show the state: test or config sets with their retrain bit, link flits and spare
+  // sets in Active, down sets and then silence in Down, silence in Disabled. Silence right after
+  // down sets counts as Down, because the lanes cannot tell the end of Down from Disabled.
+  // The first Active cycle still sends a config set, so it counts with the config phase.
+  task watch_lanes();
+    forever begin
+      @(negedge pins[EndA].clk_i);
+      for (int side = 0; side < 2; side++) begin
+        link_state_e state = lane_state(side);
+        if (state != shown[side]) begin
+          shown[side] = state;
+          shown_trace[side].push_back(state);
+          shown_cycle[side].push_back(now());
+        end
+      end
+    end
+  endtask
+
+  function link_state_e lane_state(int side);
+    if (pins[side].rst_n !== 1'b1) return StateDisabled;
+    if (phy[side].flit_lanes > 0) return StateActive;
+    if (!phy[side].set_seen) return shown[side] == StateDown ? StateDown : StateDisabled;
+    case (phy[side].set.kind)
+      SetTest: return phy[side].set.retrain ? StateRetrainTest : StateTrainTest;
+      SetConfig: return phy[side].set.retrain ? StateRetrainConfig : StateTrainConfig;
+      SetDown: return StateDown;
+      default: return StateActive;
+    endcase
+  endfunction
+
+  // A trace starts with the state shown now
+  function void clear_trace();
+    for (int side = 0; side < 2; side++) begin
+      shown_trace[side].delete();
+      shown_cycle[side].delete();
+      shown_trace[side].push_back(shown[side]);
+      shown_cycle[side].push_back(now());
+    end
+  endfunction
+
+  function string trace_text(int side);
+    string text = "";
+    foreach (shown_trace[side][i])
+      text = {text, i == 0 ? "" : " > ", $sformatf("%s@%0d", shown_trace[side][i].name(), shown_cycle[side][i])};
+    return text;
+  endfunction
+
+  function void expect_trace(int side, link_state_e expected[$], string what);
+    bit same = shown_trace[side].size() == expected.size();
+    string wanted = "";
+    foreach (expected[i]) begin
+      wanted = {wanted, i == 0 ? "" : " > ", expected[i].name()};
+      if (same && shown_trace[side][i] != expected[i]) same = 0;
+    end
+    $display("cycle %0d: %s, %s showed %s", now(), what, end_name(side), trace_text(side));
+    if (!same)
+      tb_error($sformatf("%s: %s showed the states %s, expected %s", what, end_name(side), trace_text(side),
+                         wanted));
+  endfunction
+
+  task wait_shown(int side, link_state_e state, int unsigned limit, string what);
+    int unsigned start = now();
+    while (shown[side] != state) begin
+      if (now() - start > limit) begin
+        tb_error($sformatf("%s: %s not in %s within %0d cycles, lanes show %s", what, end_name(side),
+                           state.name(), limit, shown[side].name()));
+        return;
+      end
+      wait_cycles(1);
+    end
+  endtask
 
   task wait_cycles(int unsigned count);
     repeat (count) @(posedge pins[EndA].clk_i);

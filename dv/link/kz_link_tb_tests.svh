@@ -29,7 +29,11 @@ class kz_link_tb_tests;
       "link_train_timeout", "link_enable_skew", "link_regs", "link_irq", "link_random_1",
       "link_random_2", "link_random_3", "link_replay_count_timer", "link_replay_count_nak",
       "link_replay_count_mixed", "link_ack_beyond_send", "link_flag_lost", "link_retrain_x2",
-      "link_retrain_x1", "link_nak_lost_range":
+      "link_retrain_x1", "link_nak_lost_range", "link_disable_train_a", "link_disable_train_b",
+      "link_disable_retrain_a", "link_disable_retrain_b", "link_retrain_lane_a", "link_retrain_lane_b",
+      "link_retrain_last_lane_a", "link_retrain_last_lane_b", "link_retrain_not_ready_a",
+      "link_retrain_not_ready_b", "link_config_back_a", "link_config_back_b", "link_partner_restart_a",
+      "link_partner_restart_b":
         return 1;
       default: return 0;
     endcase
@@ -102,6 +106,20 @@ class kz_link_tb_tests;
       "link_random_3": random_mix(20);
       "link_ack_beyond_send": cases.ack_beyond_send();
       "link_flag_lost": cases.flag_lost();
+      "link_disable_train_a": disable_train(EndA);
+      "link_disable_train_b": disable_train(EndB);
+      "link_disable_retrain_a": disable_retrain(EndA);
+      "link_disable_retrain_b": disable_retrain(EndB);
+      "link_retrain_lane_a": retrain_lane(EndA);
+      "link_retrain_lane_b": retrain_lane(EndB);
+      "link_retrain_last_lane_a": retrain_last_lane(EndA);
+      "link_retrain_last_lane_b": retrain_last_lane(EndB);
+      "link_retrain_not_ready_a": retrain_not_ready(EndA);
+      "link_retrain_not_ready_b": retrain_not_ready(EndB);
+      "link_config_back_a": config_back(EndA);
+      "link_config_back_b": config_back(EndB);
+      "link_partner_restart_a": partner_restart(EndA);
+      "link_partner_restart_b": partner_restart(EndB);
       default: begin
         tb_error($sformatf("unknown test %s", name));
         return;
@@ -1543,5 +1561,507 @@ class kz_link_tb_tests;
   task random_traffic();
     bit [NumLanes-1:0] lanes = $urandom_range(0, 7) | 3'b001;
     env.traffic($urandom_range(20, 90), lanes, $urandom_range(0, 12));
+  endtask
+
+  // State controller arcs. Each case is checked against the states that the lanes of both ends
+  // show, the causes and their counters, and link_up at both pins.
+
+  // A config phase of at least this many cycles leaves room to act in it
+  localparam int unsigned LongFlagCount = 64;
+
+  // Cycles into a phase before a case acts: past the opening of the windows and the partner's
+  // entry into the same phase, and well before the phase can end
+  localparam int unsigned PhaseEntry = 20;
+
+  // Longer than the range of the back-off counter
+  localparam int unsigned LongHold = 66000;
+
+  // From a router ready again to test sets seen from an end past its back-off: the router
+  // model's drive, the state register, the lane register, the PHY model's sampling edge and the
+  // cycle of the wait
+  localparam int unsigned LeaveDownLimit = 5;
+
+  task enable_both();
+    env.enabled[EndA] = 1;
+    env.enabled[EndB] = 1;
+    fork
+      env.write_ctrl(EndA);
+      env.write_ctrl(EndB);
+    join
+  endtask
+
+  function int unsigned apart(int unsigned first, int unsigned second);
+    return first > second ? first - second : second - first;
+  endfunction
+
+  function void expect_link_up(int unsigned rises, int unsigned falls, string what);
+    for (int side = 0; side < 2; side++)
+      if (env.router[side].rises != rises || env.router[side].falls != falls)
+        tb_error($sformatf("%s: link_up rose %0d and fell %0d times at %s, expected %0d and %0d", what,
+                           env.router[side].rises, env.router[side].falls, end_name(side), rises, falls));
+  endfunction
+
+  // link_up stayed high at both ends up to the cycle a case acted in
+  function void expect_fall_after(int unsigned acted, string what);
+    for (int side = 0; side < 2; side++)
+      if (env.router[side].fall_cycle < acted)
+        tb_error($sformatf("%s: link_up fell at %s in cycle %0d, before the case acted in cycle %0d", what,
+                           end_name(side), env.router[side].fall_cycle, acted));
+  endfunction
+
+  function void rise_skew(string name);
+    env.result({name, "_rise_skew"}, apart(env.router[EndA].rise_cycle, env.router[EndB].rise_cycle), "cycles",
+               MaxSkew, 1);
+  endfunction
+
+  function void fall_skew(string name);
+    env.result({name, "_fall_skew"}, apart(env.router[EndA].fall_cycle, env.router[EndB].fall_cycle), "cycles",
+               MaxSkew, 1);
+  endfunction
+
+  task expect_state(int side, link_state_e state, string what);
+    kz_link_tb_env::status_t status;
+    env.read_status(side, status);
+    if (status.state != state)
+      tb_error($sformatf("%s: %s STATUS.STATE is %s, expected %s", what, end_name(side), status.state.name(),
+                         state.name()));
+  endtask
+
+  task expect_downs(int side, int unsigned lanes, int unsigned not_ready, int unsigned firmware,
+                    int unsigned partner);
+    env.expect_counter(side, CntDownLanes, lanes);
+    env.expect_counter(side, CntDownTrainFailed, 0);
+    env.expect_counter(side, CntDownRetrainLimit, 0);
+    env.expect_counter(side, CntDownNotReady, not_ready);
+    env.expect_counter(side, CntDownFirmware, firmware);
+    env.expect_counter(side, CntDownPartner, partner);
+  endtask
+
+  // The new training after a drop, started once the partner is back in TrainTest
+  task expect_new_training(int side, string what);
+    link_state_e at_side [$] = '{StateDown, StateTrainTest, StateTrainConfig, StateActive};
+    link_state_e at_other [$] = '{StateTrainTest, StateTrainConfig, StateActive};
+    env.expect_trace(side, at_side, what);
+    env.expect_trace(1 - side, at_other, what);
+  endtask
+
+  // ENABLE cleared at one end in TrainTest, then in TrainConfig of the next training. That end
+  // finishes its down sets and is Disabled, and the partner goes Down on them. The end is enabled
+  // again once the partner is back in TrainTest.
+  task disable_train(int side);
+    int other = 1 - side;
+    env.min_flits = 500;
+    env.write_both(LlRegFlagCount, LongFlagCount);
+    for (int round = 0; round < 2; round++) begin
+      bit in_config = round == 1;
+      string what = $sformatf("ENABLE cleared at %s in %s", end_name(side), in_config ? "TrainConfig" : "TrainTest");
+      link_state_e at_side [$];
+      link_state_e at_other [$];
+
+      env.clear_trace();
+      at_side.push_back(env.shown[side]);
+      if (round == 0) begin
+        at_other.push_back(StateDisabled);
+        enable_both();
+      end else begin
+        env.set_enable(side, 1);
+      end
+      env.wait_shown(side, in_config ? StateTrainConfig : StateTrainTest, UpLimit, what);
+      env.wait_cycles(PhaseEntry);
+      env.set_enable(side, 0);
+      env.wait_cycles(KzLlDefaultCfg.DownTime + 40);
+      expect_state(side, StateDisabled, what);
+      env.wait_shown(other, StateTrainTest, KzLlDefaultCfg.Backoff + 200, what);
+
+      at_side.push_back(StateTrainTest);
+      at_other.push_back(StateTrainTest);
+      if (in_config) begin
+        at_side.push_back(StateTrainConfig);
+        at_other.push_back(StateTrainConfig);
+      end
+      at_side.push_back(StateDown);
+      at_other.push_back(StateDown);
+      at_other.push_back(StateTrainTest);
+      env.expect_trace(side, at_side, what);
+      env.expect_trace(other, at_other, what);
+      env.expect_down_cause(side, DownFirmware);
+      env.expect_down_cause(other, DownPartner);
+      expect_downs(side, 0, 0, round + 1, 0);
+      expect_downs(other, 0, 0, 0, round + 1);
+      expect_link_up(0, 0, what);
+    end
+
+    env.clear_trace();
+    env.set_enable(side, 1);
+    recover("enabled again");
+    expect_new_training(side, "enabled again");
+    expect_link_up(1, 0, "enabled again");
+    rise_skew("disable_train");
+    expect_masks('1, '1);
+    env.traffic(60);
+    env.wait_delivered(500, 5000, "enabled again");
+    for (int index = 0; index < 2; index++) expect_retrains(index, 0, 0, 0, 0, 0);
+  endtask
+
+  // A firmware retrain at one end, and ENABLE cleared there in RetrainTest, then in
+  // RetrainConfig of the next retrain. The retrain stays counted and both ends go Down.
+  task disable_retrain(int side);
+    int other = 1 - side;
+    int unsigned acted;
+    env.min_flits = 800;
+    env.min_after_drop = 300;
+    env.write_both(LlRegFlagCount, LongFlagCount);
+    bring_up();
+    env.traffic(60);
+    env.wait_cycles(400);
+    env.drops_allowed = 1;
+    for (int round = 0; round < 2; round++) begin
+      bit in_config = round == 1;
+      string what = $sformatf("ENABLE cleared at %s in %s", end_name(side),
+                              in_config ? "RetrainConfig" : "RetrainTest");
+      link_state_e at_side [$] = '{StateActive, StateRetrainTest};
+      link_state_e at_other [$] = '{StateActive, StateRetrainTest};
+
+      env.clear_trace();
+      env.request_retrain(side == EndA, side == EndB);
+      env.wait_shown(side, in_config ? StateRetrainConfig : StateRetrainTest, RetrainWait, what);
+      env.wait_cycles(PhaseEntry);
+      acted = now();
+      env.set_enable(side, 0);
+      env.wait_both_down(200, what);
+      expect_fall_after(acted, what);
+      fall_skew("disable_retrain");
+      env.wait_cycles(KzLlDefaultCfg.DownTime + 40);
+      expect_state(side, StateDisabled, what);
+      env.wait_shown(other, StateTrainTest, KzLlDefaultCfg.Backoff + 200, what);
+
+      if (in_config) begin
+        at_side.push_back(StateRetrainConfig);
+        at_other.push_back(StateRetrainConfig);
+      end
+      at_side.push_back(StateDown);
+      at_other.push_back(StateDown);
+      at_other.push_back(StateTrainTest);
+      env.expect_trace(side, at_side, what);
+      env.expect_trace(other, at_other, what);
+      env.expect_down_cause(side, DownFirmware);
+      env.expect_down_cause(other, DownPartner);
+      env.expect_retrain_cause(side, RetrainFirmware);
+      env.expect_retrain_cause(other, RetrainPartner);
+      expect_retrains(side, 0, 0, 0, round + 1, 0);
+      expect_retrains(other, 0, 0, 0, 0, round + 1);
+      expect_downs(side, 0, 0, round + 1, 0);
+      expect_downs(other, 0, 0, 0, round + 1);
+      expect_link_up(round + 1, round + 1, what);
+
+      env.clear_trace();
+      env.set_enable(side, 1);
+      recover(what);
+      expect_new_training(side, {what, ", enabled again"});
+      expect_link_up(round + 2, round + 1, what);
+      rise_skew("disable_retrain");
+      env.wait_delivered(300, 5000, what);
+    end
+    expect_masks('1, '1);
+  endtask
+
+  // A firmware retrain at the partner, and this end's router not ready in RetrainTest, then in
+  // RetrainConfig. This end stays Down until its router is ready again, which is once the
+  // partner is back in TrainTest. In the last round both routers stay not ready for longer than
+  // the back-off counter reaches, and both leave Down when they are ready.
+  task retrain_not_ready(int side);
+    int other = 1 - side;
+    int unsigned acted;
+    int unsigned ready_again;
+    int unsigned down_sets [2];
+    env.min_flits = 800;
+    env.min_after_drop = 300;
+    env.write_both(LlRegFlagCount, LongFlagCount);
+    bring_up();
+    env.traffic(60);
+    env.wait_cycles(400);
+    env.drops_allowed = 1;
+    for (int round = 0; round < 3; round++) begin
+      bit in_config = round > 0;
+      bit long_hold = round == 2;
+      string what = $sformatf("router at %s not ready in %s%s", end_name(side),
+                              in_config ? "RetrainConfig" : "RetrainTest", long_hold ? " for long" : "");
+      link_state_e at_side [$] = '{StateActive, StateRetrainTest};
+      link_state_e at_other [$] = '{StateActive, StateRetrainTest};
+
+      env.clear_trace();
+      env.request_retrain(other == EndA, other == EndB);
+      env.wait_shown(side, in_config ? StateRetrainConfig : StateRetrainTest, RetrainWait, what);
+      env.wait_cycles(PhaseEntry);
+      for (int index = 0; index < 2; index++) down_sets[index] = env.phy[index].down_sets;
+      acted = now();
+      env.router[side].ready = 0;
+      env.wait_both_down(200, what);
+      expect_fall_after(acted, what);
+      fall_skew("retrain_not_ready");
+      if (long_hold) env.router[other].ready = 0;
+      env.wait_cycles(KzLlDefaultCfg.DownTime + 40);
+      expect_state(side, StateDown, what);
+      env.expect_partner_ready(other, 0, "after its Down");
+      if (long_hold) begin
+        env.wait_cycles(LongHold);
+        expect_state(other, StateDown, what);
+      end else begin
+        env.wait_shown(other, StateTrainTest, KzLlDefaultCfg.Backoff + 200, what);
+      end
+      expect_state(side, StateDown, what);
+
+      if (in_config) begin
+        at_side.push_back(StateRetrainConfig);
+        at_other.push_back(StateRetrainConfig);
+      end
+      at_side.push_back(StateDown);
+      at_other.push_back(StateDown);
+      if (!long_hold) at_other.push_back(StateTrainTest);
+      env.expect_trace(side, at_side, what);
+      env.expect_trace(other, at_other, what);
+      env.expect_down_cause(side, DownNotReady);
+      env.expect_down_cause(other, DownPartner);
+      env.expect_retrain_cause(side, RetrainPartner);
+      env.expect_retrain_cause(other, RetrainFirmware);
+      expect_retrains(side, 0, 0, 0, 0, round + 1);
+      expect_retrains(other, 0, 0, 0, round + 1, 0);
+      expect_downs(side, 0, round + 1, 0, 0);
+      expect_downs(other, 0, 0, 0, round + 1);
+      expect_link_up(round + 1, round + 1, what);
+      for (int index = 0; index < 2; index++)
+        if (env.phy[index].down_sets - down_sets[index] != KzLlDefaultCfg.DownTime)
+          tb_error($sformatf("%s: %s sent down sets in %0d cycles, expected %0d", what, end_name(index),
+                             env.phy[index].down_sets - down_sets[index], KzLlDefaultCfg.DownTime));
+
+      env.clear_trace();
+      env.router[side].ready = 1;
+      env.router[other].ready = 1;
+      ready_again = now();
+      env.wait_shown(side, StateTrainTest, 100, what);
+      env.result($sformatf("retrain_not_ready_leave_down_%0d", round), now() - ready_again, "cycles",
+                 LeaveDownLimit, 1);
+      recover(what);
+      if (long_hold) begin
+        link_state_e both [$] = '{StateDown, StateTrainTest, StateTrainConfig, StateActive};
+        env.expect_trace(side, both, {what, ", ready again"});
+        env.expect_trace(other, both, {what, ", ready again"});
+      end else begin
+        expect_new_training(side, {what, ", ready again"});
+      end
+      expect_link_up(round + 2, round + 1, what);
+      rise_skew("retrain_not_ready");
+      env.wait_delivered(300, 5000, what);
+    end
+    expect_masks('1, '1);
+  endtask
+
+  // A lane into this end lost in RetrainTest of a retrain that the partner started, and the
+  // retrain goes on at x2. With that lane back but unused, a lane of the own mask is lost in
+  // RetrainConfig of the next one, which sends this end back to RetrainTest on lane_ok and the
+  // partner back on its test sets. Nothing is lost and link_up stays high.
+  task retrain_lane(int side);
+    int other = 1 - side;
+    phy_mask_t into_side [2] = '{4'b0111, 4'b1101};
+    env.min_flits = 800;
+    env.write_both(LlRegFlagCount, LongFlagCount);
+    bring_up();
+    env.traffic(60);
+    env.wait_cycles(400);
+    for (int round = 0; round < 2; round++) begin
+      bit in_config = round == 1;
+      string what = $sformatf("lane into %s lost in %s", end_name(side), in_config ? "RetrainConfig" : "RetrainTest");
+      link_state_e states [$] = '{StateActive, StateRetrainTest, StateRetrainConfig, StateActive};
+      if (in_config) states = '{StateActive, StateRetrainTest, StateRetrainConfig, StateRetrainTest,
+                                StateRetrainConfig, StateActive};
+
+      env.clear_trace();
+      env.request_retrain(other == EndA, other == EndB);
+      env.wait_shown(side, in_config ? StateRetrainConfig : StateRetrainTest, RetrainWait, what);
+      env.wait_cycles(PhaseEntry);
+      env.phy[other].lane_mode[in_config ? 1 : 3] = LaneLoud;
+      settle(what);
+      env.expect_trace(side, states, what);
+      env.expect_trace(other, states, what);
+      if (side == EndA) expect_masks(into_side[round], '1);
+      else expect_masks('1, into_side[round]);
+      expect_retrains(side, 0, 0, 0, 0, round + 1);
+      expect_retrains(other, 0, 0, 0, round + 1, 0);
+      expect_link_up(1, 0, what);
+      if (!in_config) env.phy[other].lane_mode[3] = LaneAlive;
+      env.wait_cycles(400);
+    end
+    env.quiesce();
+    for (int index = 0; index < 2; index++) begin
+      env.expect_counter(index, CntWidthChanges, 1);
+      expect_no_downs(index);
+    end
+  endtask
+
+  // The partner starts a retrain while this end receives at x1, and the last live lane into
+  // this end is lost in RetrainTest, then in RetrainConfig. This end goes Down for lanes lost
+  // and the partner on its down sets.
+  task retrain_last_lane(int side);
+    int other = 1 - side;
+    int unsigned acted;
+    env.min_flits = 800;
+    env.min_after_drop = 300;
+    env.write_both(LlRegFlagCount, LongFlagCount);
+    bring_up();
+    env.traffic(60);
+    env.wait_cycles(400);
+    for (int round = 0; round < 2; round++) begin
+      bit in_config = round == 1;
+      string what = $sformatf("last lane into %s lost in %s", end_name(side),
+                              in_config ? "RetrainConfig" : "RetrainTest");
+      link_state_e states [$] = '{StateActive, StateRetrainTest};
+
+      for (int lane = 1; lane < NumPhyLanes; lane++) env.phy[other].lane_mode[lane] = LaneLoud;
+      settle({what, ", three lanes lost first"});
+      if (side == EndA) expect_masks(4'b0001, '1);
+      else expect_masks('1, 4'b0001);
+
+      env.drops_allowed = 1;
+      env.clear_trace();
+      env.request_retrain(other == EndA, other == EndB);
+      env.wait_shown(side, in_config ? StateRetrainConfig : StateRetrainTest, RetrainWait, what);
+      env.wait_cycles(PhaseEntry);
+      acted = now();
+      env.phy[other].lane_mode[0] = LaneLoud;
+      env.wait_both_down(200, what);
+      expect_fall_after(acted, what);
+      fall_skew("retrain_last_lane");
+      env.wait_cycles(KzLlDefaultCfg.DownTime + 40);
+      if (in_config) states.push_back(StateRetrainConfig);
+      states.push_back(StateDown);
+      env.expect_trace(side, states, what);
+      env.expect_trace(other, states, what);
+      env.expect_down_cause(side, DownLanes);
+      env.expect_down_cause(other, DownPartner);
+      expect_retrains(side, round + 1, 0, 0, 0, round + 1);
+      expect_retrains(other, 0, 0, 0, round + 1, round + 1);
+      expect_downs(side, round + 1, 0, 0, 0);
+      expect_downs(other, 0, 0, 0, round + 1);
+      expect_link_up(round + 1, round + 1, what);
+
+      revive_all();
+      env.clear_trace();
+      recover(what);
+      states = '{StateDown, StateTrainTest, StateTrainConfig, StateActive};
+      env.expect_trace(side, states, {what, ", lanes back"});
+      env.expect_trace(other, states, {what, ", lanes back"});
+      expect_link_up(round + 2, round + 1, what);
+      rise_skew("retrain_last_lane");
+      expect_masks('1, '1);
+      env.drops_allowed = 0;
+      env.wait_delivered(300, 5000, what);
+    end
+  endtask
+
+  // First training: a lane into this end lost in TrainConfig sends this end back to TrainTest on
+  // lane_ok, and the partner follows on its test sets. The link comes up once, at x2 into this end.
+  task config_back(int side);
+    int other = 1 - side;
+    string what = $sformatf("lane into %s lost in TrainConfig", end_name(side));
+    link_state_e states [$] = '{StateDisabled, StateTrainTest, StateTrainConfig, StateTrainTest, StateTrainConfig,
+                                StateActive};
+    env.min_flits = 500;
+    env.write_both(LlRegFlagCount, LongFlagCount);
+    env.clear_trace();
+    enable_both();
+    env.wait_shown(side, StateTrainConfig, UpLimit, what);
+    env.wait_cycles(PhaseEntry);
+    env.phy[other].lane_mode[2] = LaneLoud;
+    recover(what);
+    env.expect_trace(side, states, what);
+    env.expect_trace(other, states, what);
+    expect_link_up(1, 0, what);
+    rise_skew("config_back");
+    if (side == EndA) expect_masks(4'b1011, '1);
+    else expect_masks('1, 4'b1011);
+    env.traffic(60);
+    env.wait_delivered(500, 5000, what);
+    env.quiesce();
+    for (int index = 0; index < 2; index++) begin
+      expect_retrains(index, 0, 0, 0, 0, 0);
+      expect_no_downs(index);
+    end
+  endtask
+
+  // The partner restarts a first training while its lanes into this end carry garbage with
+  // valid high, so this end sees neither its down sets nor a loss of valid, only the test sets
+  // with retrain = 0 that follow. In Active four of them in a row, and in RetrainConfig the first
+  // one, send this end Down (partner). The partner's back-off is cut to 32 cycles, which keeps
+  // the garbage below this end's error limit. Its drop cannot reach this end within the skew of
+  // 8 cycles, because the direction that would carry its down sets is the garbled one, so the
+  // skew check is off and the gap is only printed.
+  task partner_restart(int side);
+    int other = 1 - side;
+    int unsigned acted;
+    env.min_flits = 800;
+    env.min_after_drop = 300;
+    env.write_both(LlRegFlagCount, LongFlagCount);
+    bring_up();
+    env.apb[side].write(LlRegErrorLimit, 255);
+    env.traffic(60);
+    env.wait_cycles(400);
+    env.drops_allowed = 1;
+    env.skew_check = 0;
+    for (int round = 0; round < 2; round++) begin
+      bit in_retrain = round == 1;
+      string what = $sformatf("partner of %s restarts in %s", end_name(side), in_retrain ? "RetrainConfig" : "Active");
+      link_state_e at_side [$] = '{StateActive};
+      link_state_e at_other [$] = '{StateActive};
+
+      env.apb[other].write(LlRegBackoff, 32);
+      env.clear_trace();
+      if (in_retrain) begin
+        env.request_retrain(side == EndA, side == EndB);
+        env.wait_shown(side, StateRetrainConfig, RetrainWait, what);
+        env.wait_cycles(PhaseEntry);
+      end
+      acted = now();
+      kill_direction(other, LaneSilent);
+      env.router[other].ready = 0;
+      env.wait_cycles(2);
+      env.router[other].ready = 1;
+      env.wait_shown(other, StateTrainTest, 200, what);
+      kill_direction(other, LaneAlive);
+      env.apb[other].write(LlRegBackoff, KzLlDefaultCfg.Backoff);
+      env.wait_both_down(200, what);
+      expect_fall_after(acted, what);
+      $display("cycle %0d: %s, link_up fell %0d cycles apart", now(), what,
+               apart(env.router[EndA].fall_cycle, env.router[EndB].fall_cycle));
+      env.wait_cycles(KzLlDefaultCfg.DownTime + 40);
+
+      if (in_retrain) begin
+        at_side = '{StateActive, StateRetrainTest, StateRetrainConfig};
+        at_other = '{StateActive, StateRetrainTest, StateRetrainConfig};
+      end
+      at_side.push_back(StateDown);
+      at_other.push_back(StateDown);
+      at_other.push_back(StateTrainTest);
+      at_other.push_back(StateDown);
+      env.expect_trace(side, at_side, what);
+      env.expect_trace(other, at_other, what);
+      env.expect_down_cause(side, DownPartner);
+      env.expect_down_cause(other, DownPartner);
+      expect_downs(side, 0, 0, 0, round + 1);
+      expect_downs(other, 0, round + 1, 0, round + 1);
+      expect_retrains(side, 0, 0, 0, round, 0);
+      expect_retrains(other, 0, 0, 0, 0, round);
+      expect_link_up(round + 1, round + 1, what);
+
+      env.clear_trace();
+      recover(what);
+      at_side = '{StateDown, StateTrainTest, StateTrainConfig, StateActive};
+      env.expect_trace(side, at_side, {what, ", trained again"});
+      env.expect_trace(other, at_side, {what, ", trained again"});
+      expect_link_up(round + 2, round + 1, what);
+      rise_skew("partner_restart");
+      env.wait_delivered(300, 5000, what);
+    end
+    env.skew_check = 1;
+    expect_masks('1, '1);
   endtask
 endclass

@@ -65,6 +65,22 @@ $(eval $(call link_test,enable_skew,38,))
 $(eval $(call link_test,regs,39,))
 $(eval $(call link_test,irq,40,))
 
+# State controller arcs, started at A or at B
+$(eval $(call link_test,disable_train_a,47,))
+$(eval $(call link_test,disable_train_b,48,))
+$(eval $(call link_test,disable_retrain_a,49,))
+$(eval $(call link_test,disable_retrain_b,50,))
+$(eval $(call link_test,retrain_lane_a,51,))
+$(eval $(call link_test,retrain_lane_b,52,))
+$(eval $(call link_test,retrain_last_lane_a,53,))
+$(eval $(call link_test,retrain_last_lane_b,54,))
+$(eval $(call link_test,retrain_not_ready_a,55,))
+$(eval $(call link_test,retrain_not_ready_b,56,))
+$(eval $(call link_test,config_back_a,57,))
+$(eval $(call link_test,config_back_b,58,))
+$(eval $(call link_test,partner_restart_a,59,))
+$(eval $(call link_test,partner_restart_b,60,))
+
 # Counterexamples of the link models
 $(eval $(call link_test,ack_beyond_send,41,))
 $(eval $(call link_test,flag_lost,42,))
@@ -80,7 +96,10 @@ LINK_TESTS := smoke rate_x4 rate_x2 rate_x1 latency_p1 latency_p3 crc_one error_
   retrain_firmware_a retrain_firmware_b retrain_both retrain_during_replay retrain_x2 retrain_x1 \
   cable_death \
   direction_death_ab direction_death_ba drop_unacked reset_a reset_b not_ready disable \
-  retrain_limit train_timeout enable_skew regs irq random_1 random_2 random_3 ack_beyond_send flag_lost
+  retrain_limit train_timeout enable_skew regs irq random_1 random_2 random_3 ack_beyond_send flag_lost \
+  disable_train_a disable_train_b disable_retrain_a disable_retrain_b retrain_lane_a retrain_lane_b \
+  retrain_last_lane_a retrain_last_lane_b retrain_not_ready_a retrain_not_ready_b config_back_a config_back_b \
+  partner_restart_a partner_restart_b
 
 .PHONY: test-link test-link-verilator perf-link
 
