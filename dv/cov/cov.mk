@@ -88,10 +88,8 @@ coverage: $(BUILD_DIR)/results/coverage.result $(BUILD_DIR)/results/coverage_lin
 	@grep -q "^PASS" $(BUILD_DIR)/results/coverage_link.result
 
 # Link layer: every test of LINK_TESTS from the one Verilator binary of test-link-verilator,
-# and the CRC's unit testbench. The receiver's is left out because Verilator itself runs for
-# more than five minutes on it, before any C++ is compiled, so -O0 does not help. The link
-# tests run the receiver in both ends.
-COV_LINK_UNITS := ll_crc
+# and the unit testbenches of the CRC and the receiver
+COV_LINK_UNITS := ll_crc ll_rx
 COV_LINK_SCOPE := 'rtl/linklayer/*' rtl/common/kz_ram_1r1w.sv
 COV_LINK_POINTS := $(KZ_ROOT)/dv/cov/points/link_points.txt
 COV_LINK_KNOWN := $(KZ_ROOT)/dv/cov/points/link_known.txt
