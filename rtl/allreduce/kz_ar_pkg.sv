@@ -40,7 +40,7 @@ package kz_ar_pkg;
   localparam int unsigned PieceShift = $clog2(PieceBytes);
 
   // Cycles from valid_i to valid_o of the reduction unit
-  localparam int unsigned ReduceLatency = 4;
+  localparam int unsigned ReduceLatency = 5;
 
   // Timers and limits set by firmware
   localparam int unsigned TimeWidth = 20;
