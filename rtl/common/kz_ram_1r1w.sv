@@ -21,6 +21,17 @@ module kz_ram_1r1w #(
   localparam int unsigned NumMacros = (Width + MacroWidth - 1) / MacroWidth;
   localparam int unsigned PaddedWidth = NumMacros * MacroWidth;
 
+  // Buffers of 64, 128 or 256 words in 64-bit register files of 64 or 128
+  // words, for the all-reduce engine
+  localparam int unsigned RegfileWidth = 64;
+  localparam int unsigned RegfileWords = (Words == 64) ? 64 : 128;
+  localparam int unsigned RegfileAddrWidth = $clog2(RegfileWords);
+  localparam int unsigned RegfileBanks = (Words + RegfileWords - 1) / RegfileWords;
+  localparam int unsigned RegfileBankWidth = (RegfileBanks > 1) ? $clog2(RegfileBanks) : 1;
+  localparam int unsigned RegfileColumns = (Width + RegfileWidth - 1) / RegfileWidth;
+  localparam bit RegfileFits = (Words == 64 || Words == 128 || Words == 256) &&
+      RegfileColumns <= 4;
+
   if (Words == MacroWords && NumMacros <= 3) begin : g_macro
     logic [PaddedWidth-1:0] padded_wdata;
     // Spare columns of the last macro are never read
@@ -43,6 +54,74 @@ module kz_ram_1r1w #(
         .rclk     (clk_i),
         .wclk     (clk_i)
       );
+    end
+  end else if (RegfileFits) begin : g_regfile
+    // Banks of 64 or 128 words, each a row of 64-bit columns. The bank of a
+    // read is registered for the output mux, since the macros return the data
+    // a cycle later.
+    logic [RegfileColumns*RegfileWidth-1:0] padded_wdata;
+    // Spare columns of the last macro are never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [RegfileBanks-1:0][RegfileColumns*RegfileWidth-1:0] bank_rdata;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [RegfileBankWidth-1:0] write_bank;
+    logic [RegfileBankWidth-1:0] read_bank;
+
+    assign padded_wdata = (RegfileColumns * RegfileWidth)'(wdata_i);
+
+    if (RegfileBanks > 1) begin : g_banked
+      logic [RegfileBankWidth-1:0] read_bank_q;
+
+      assign write_bank = waddr_i[AddrWidth-1:RegfileAddrWidth];
+      assign read_bank  = raddr_i[AddrWidth-1:RegfileAddrWidth];
+
+      always_ff @(posedge clk_i) begin
+        if (re_i) begin
+          read_bank_q <= read_bank;
+        end
+      end
+
+      assign rdata_o = bank_rdata[read_bank_q][Width-1:0];
+    end else begin : g_single
+      assign write_bank = '0;
+      assign read_bank  = '0;
+      assign rdata_o    = bank_rdata[0][Width-1:0];
+    end
+
+    for (genvar b = 0; b < RegfileBanks; b++) begin : g_bank
+      logic write_here;
+      logic read_here;
+
+      assign write_here = we_i && write_bank == RegfileBankWidth'(b);
+      assign read_here = re_i && read_bank == RegfileBankWidth'(b);
+
+      for (genvar m = 0; m < RegfileColumns; m++) begin : g_column
+        if (RegfileWords == 128) begin : g_deep
+          fakeregfile_128x64 u_macro (
+            .rdata_out(bank_rdata[b][m*RegfileWidth+:RegfileWidth]),
+            .raddr_in (raddr_i[RegfileAddrWidth-1:0]),
+            .ren_in   (read_here),
+            .wdata_in (padded_wdata[m*RegfileWidth+:RegfileWidth]),
+            .waddr_in (waddr_i[RegfileAddrWidth-1:0]),
+            .wen_in   (write_here),
+            .wmask_in ({RegfileWidth{1'b1}}),
+            .rclk     (clk_i),
+            .wclk     (clk_i)
+          );
+        end else begin : g_shallow
+          fakeregfile_64x64 u_macro (
+            .rdata_out(bank_rdata[b][m*RegfileWidth+:RegfileWidth]),
+            .raddr_in (raddr_i[RegfileAddrWidth-1:0]),
+            .ren_in   (read_here),
+            .wdata_in (padded_wdata[m*RegfileWidth+:RegfileWidth]),
+            .waddr_in (waddr_i[RegfileAddrWidth-1:0]),
+            .wen_in   (write_here),
+            .wmask_in ({RegfileWidth{1'b1}}),
+            .rclk     (clk_i),
+            .wclk     (clk_i)
+          );
+        end
+      end
     end
   end else begin : g_no_macro
     $error("kz_ram_1r1w: no ASAP7 macro for this size");
