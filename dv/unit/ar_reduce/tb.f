@@ -1,0 +1,7 @@
++incdir+${KZ_ROOT}/dv/ar
+${KZ_ROOT}/rtl/pkg/kz_pkg.sv
+${KZ_ROOT}/rtl/allreduce/kz_ar_pkg.sv
+${KZ_ROOT}/rtl/allreduce/kz_ar_reduce_fp.sv
+${KZ_ROOT}/rtl/allreduce/kz_ar_reduce.sv
+${KZ_ROOT}/dv/ar/kz_ar_ref_pkg.sv
+${KZ_ROOT}/dv/unit/ar_reduce/tb_ar_reduce.sv
