@@ -26,10 +26,10 @@ LINK_F ?= $(KZ_ROOT)/rtl/kz_link.f
 SYNTH_LINK_LIBS = $(filter-out %/fakeram7_2048x39.lib,$(SYNTH_LIBS)) $(ASAP7_LIB_DIR)/fakeregfile_32x46.lib
 SYNTH_LINK_LEFS = $(filter-out %/fakeram7_2048x39.lef,$(SYNTH_LEFS)) $(ASAP7_DIR)/lef/fakeregfile_32x46.lef
 
-# The all-reduce engine reads its own file list, and its buffers are fakeregfile_128x64 and
-# fakeregfile_64x64 tiles
+# The all-reduce engine reads its own file list, and its buffers are tiles of the three
+# register files
 AR_F ?= $(KZ_ROOT)/rtl/kz_ar.f
-SYNTH_AR_MACROS := fakeregfile_128x64 fakeregfile_64x64
+SYNTH_AR_MACROS := fakeregfile_32x46 fakeregfile_128x64 fakeregfile_64x64
 SYNTH_AR_LIBS = $(filter-out %/fakeram7_2048x39.lib,$(SYNTH_LIBS)) \
   $(foreach m,$(SYNTH_AR_MACROS),$(ASAP7_LIB_DIR)/$(m).lib)
 SYNTH_AR_LEFS = $(filter-out %/fakeram7_2048x39.lef,$(SYNTH_LEFS)) \
