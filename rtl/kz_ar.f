@@ -21,5 +21,6 @@ ${KZ_ROOT}/rtl/allreduce/kz_ar_tx_queue.sv
 ${KZ_ROOT}/rtl/allreduce/kz_ar_tx_out.sv
 ${KZ_ROOT}/rtl/allreduce/kz_ar_tx.sv
 ${KZ_ROOT}/rtl/allreduce/kz_ar_combine.sv
+${KZ_ROOT}/rtl/allreduce/kz_ar_rx_ack.sv
 ${KZ_ROOT}/rtl/allreduce/kz_ar_rx.sv
 ${KZ_ROOT}/rtl/allreduce/kz_ar.sv
