@@ -419,7 +419,8 @@ packet by its collective number and phase. The first rule that applies decides.
        received and written
      - kept (``CNT_EARLY_KEPT``) if the buffer has room beyond one window, else
        dropped with a wait (``CNT_EARLY_DROPPED``). A second copy of a kept
-       early packet is a duplicate and gets no ack
+       early packet is a duplicate (``CNT_DUPLICATE``) and is answered with a
+       wait, because its phase has no ack to give yet
    * - finished
      - coll c and a phase before the current one; coll c - 1
      - dropped and answered with an ack with whole set, because its sender still
@@ -443,7 +444,8 @@ Waits, retransmission and probes
 
 A sender that gets a wait from its current successor sends no new packets of the
 stream until an ack of the stream arrives. Its retransmission timer keeps
-running.
+running. A wait that arrives while every packet sent so far is acknowledged is
+ignored, because no ack would follow to end it.
 
 The retransmission timer restarts when an ack advances the count and when the
 oldest unacknowledged packet changes. When it has run for ``RETX_TIME`` cycles
