@@ -1,0 +1,228 @@
+// Send order of one phase: step bounds and pieces
+//
+// A bounds pipeline turns each step of the phase into the piece range of its
+// send chunk (a shift-and-add of the chunk size, then the region base and the
+// clip) and queues the ranges a few steps ahead. The walker takes the ranges
+// in order and offers one piece per cycle, skipping empty chunks, so short
+// steps never starve the transmitter.
+module kz_ar_tx_walk
+  import kz_pkg::*;
+  import kz_ar_pkg::*;
+#(
+  parameter kz_ar_cfg_t Cfg = KzArDefaultCfg
+) (
+  input  logic         clk_i,
+  input  logic         rst_ni,
+  input  kz_ar_phase_t phase_i,
+  input  logic         start_i,
+  input  logic         flush_i,
+  input  logic         take_i,
+  output logic         valid_o,
+  output piece_t       piece_o,
+  output step_t        step_o,
+  output logic         last_o
+);
+
+  localparam int unsigned Depth = 4;
+  localparam int unsigned PtrWidth = $clog2(Depth);
+  localparam int unsigned QueueCountWidth = $clog2(Depth + 1);
+  localparam int unsigned StagesWidth = 2;
+
+  typedef logic [PtrWidth-1:0] ptr_t;
+  typedef logic [QueueCountWidth-1:0] count_t;
+
+  typedef struct packed {
+    step_t  step;
+    piece_t first;
+    piece_t bound;
+    logic   empty;
+  } range_t;
+
+  // Step generator
+  logic   gen_active_q;
+  step_t  gen_step_q;
+  rank_t  gen_chunk_q;
+  ring_t  gen_left_q;
+  logic   gen_fire;
+  piece_t base_plus_chunk_q;
+  piece_t last_piece_q;
+
+  // Bounds pipeline
+  logic   low_valid_q;
+  step_t  low_step_q;
+  piece_t low_partial_q;
+  piece_t high_partial_q;
+  logic   offset_valid_q;
+  step_t  offset_step_q;
+  piece_t offset_q;
+  logic   sum_valid_q;
+  step_t  sum_step_q;
+  piece_t sum_first_q;
+  piece_t sum_bound_q;
+  range_t sum_range;
+  logic [StagesWidth-1:0] in_flight;
+
+  // Range queue
+  range_t [Depth-1:0] range_q;
+  ptr_t   write_q;
+  ptr_t   read_q;
+  count_t count_q;
+  logic   push;
+  logic   pop;
+  range_t head;
+
+  // Walker
+  logic   first_q;
+  piece_t piece_q;
+  piece_t current;
+  piece_t next_piece;
+
+  // Step generator
+  assign in_flight = StagesWidth'(low_valid_q) + StagesWidth'(offset_valid_q) +
+      StagesWidth'(sum_valid_q);
+  assign gen_fire = gen_active_q && gen_left_q != '0 &&
+      (count_q + QueueCountWidth'(in_flight)) < QueueCountWidth'(Depth);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_active_q <= 1'b0;
+      gen_step_q   <= '0;
+      gen_chunk_q  <= '0;
+      gen_left_q   <= '0;
+    end else if (start_i) begin
+      gen_active_q <= 1'b1;
+      gen_step_q   <= '0;
+      // All-gather starts one chunk above reduce-scatter
+      if (phase_i.gather) begin
+        gen_chunk_q <= (ring_t'(phase_i.rank) + 1'b1 == phase_i.k) ? '0 : phase_i.rank + 1'b1;
+      end else begin
+        gen_chunk_q <= phase_i.rank;
+      end
+      gen_left_q <= (phase_i.k > ring_t'(1)) ? phase_i.k - 1'b1 : '0;
+    end else if (flush_i) begin
+      gen_active_q <= 1'b0;
+      gen_left_q   <= '0;
+    end else if (gen_fire) begin
+      gen_step_q  <= gen_step_q + 1'b1;
+      gen_chunk_q <= (gen_chunk_q == '0) ? rank_t'(phase_i.k - 1'b1) : gen_chunk_q - 1'b1;
+      gen_left_q  <= gen_left_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      base_plus_chunk_q <= phase_i.region_base + phase_i.chunk;
+      last_piece_q      <= phase_i.num_pieces - 1'b1;
+    end
+  end
+
+  // Bounds pipeline, first = base + j * chunk in two add levels, then the clip
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_valid_q    <= 1'b0;
+      offset_valid_q <= 1'b0;
+      sum_valid_q    <= 1'b0;
+    end else if (start_i || flush_i) begin
+      low_valid_q    <= 1'b0;
+      offset_valid_q <= 1'b0;
+      sum_valid_q    <= 1'b0;
+    end else begin
+      low_valid_q    <= gen_fire;
+      offset_valid_q <= low_valid_q;
+      sum_valid_q    <= offset_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    low_step_q <= gen_step_q;
+    low_partial_q <= (gen_chunk_q[0] ? phase_i.chunk : '0) +
+        (gen_chunk_q[1] ? phase_i.chunk << 1 : '0);
+    high_partial_q <= (gen_chunk_q[2] ? phase_i.chunk << 2 : '0) +
+        (gen_chunk_q[3] ? phase_i.chunk << 3 : '0);
+    offset_step_q <= low_step_q;
+    offset_q <= low_partial_q + high_partial_q;
+    sum_step_q <= offset_step_q;
+    sum_first_q <= phase_i.region_base + offset_q;
+    sum_bound_q <= base_plus_chunk_q + offset_q;
+  end
+
+  always_comb begin
+    sum_range.step  = sum_step_q;
+    sum_range.first = sum_first_q;
+    sum_range.empty = sum_first_q >= phase_i.region_end;
+    sum_range.bound = (sum_bound_q > phase_i.region_end) ? phase_i.region_end : sum_bound_q;
+  end
+
+  // Range queue
+  assign push = sum_valid_q && !start_i && !flush_i;
+  assign head = range_q[read_q];
+
+  always_ff @(posedge clk_i) begin
+    if (push) begin
+      range_q[write_q] <= sum_range;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= '0;
+      read_q  <= '0;
+      count_q <= '0;
+    end else if (start_i || flush_i) begin
+      write_q <= '0;
+      read_q  <= '0;
+      count_q <= '0;
+    end else begin
+      write_q <= write_q + ptr_t'(push);
+      read_q  <= read_q + ptr_t'(pop);
+      count_q <= count_q + count_t'(push) - count_t'(pop);
+    end
+  end
+
+  // Walker
+  assign current = first_q ? head.first : piece_q;
+  assign next_piece = current + 1'b1;
+  assign valid_o = count_q != '0 && !head.empty;
+  assign piece_o = current;
+  assign step_o = head.step;
+  assign last_o = current == last_piece_q;
+  assign pop = count_q != '0 && (head.empty || (take_i && next_piece == head.bound));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q <= 1'b1;
+      piece_q <= '0;
+    end else if (start_i || flush_i || pop) begin
+      first_q <= 1'b1;
+    end else if (take_i) begin
+      first_q <= 1'b0;
+      piece_q <= next_piece;
+    end
+  end
+
+  // Only the region, ring and size fields of the phase are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  kz_ar_phase_t phase_unused;
+  kz_ar_cfg_t   cfg_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign phase_unused = phase_i;
+  assign cfg_unused = Cfg;
+
+  // Assertions
+`ifndef SYNTHESIS
+  a_take_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> valid_o);
+  a_queue_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= count_t'(Depth));
+  a_no_push_when_full :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    push |-> count_q < count_t'(Depth) || pop);
+  a_range_ordered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    count_q != '0 && !head.empty |-> head.first < head.bound);
+  a_piece_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_o |-> current >= head.first && current < head.bound);
+`endif
+
+endmodule
