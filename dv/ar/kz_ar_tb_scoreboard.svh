@@ -1,0 +1,191 @@
+// Checks of results, completion records, engine packet formats and host traffic
+
+class kz_ar_tb_scoreboard;
+  kz_ar_tb_memory memory[MaxEngines];
+
+  // Records each engine still owes, in posting order
+  kz_ar_tb_coll owed[MaxEngines][$];
+  kz_ar_tb_coll by_number[int unsigned];
+
+  // Host packets on their way, by id
+  kz_ar_tb_packet host_pending[int unsigned];
+  int             host_to[int unsigned];
+  int unsigned    host_delivered;
+  int unsigned    host_lost_count;
+
+  // Figures
+  int unsigned records;
+  int unsigned collectives_passed;
+  int unsigned collectives_failed;
+  int unsigned bytes_checked;
+  int unsigned data_packets;
+  int unsigned control_packets[8];
+
+  function void expect_record(int engine, kz_ar_tb_coll coll);
+    owed[engine].push_back(coll);
+    by_number[coll.number] = coll;
+  endfunction
+
+  function int unsigned owed_count(int engine);
+    return owed[engine].size();
+  endfunction
+
+  // A completion record read from an engine
+  function void on_record(int engine, kz_ar_compl_t record, int unsigned cycle);
+    kz_ar_tb_coll coll;
+    records++;
+    if (owed[engine].size() == 0) begin
+      tb_error($sformatf("engine %0d: completion record coll %0d tag %02h cause %s that no descriptor explains",
+                         engine, record.coll, record.tag, record.cause.name()));
+      return;
+    end
+    coll = owed[engine].pop_front();
+    coll.done[engine] = 1;
+    coll.seen[engine] = record.cause;
+    coll.done_at[engine] = cycle;
+    if (record.coll != coll.number[15:0] || record.tag != coll.tag) begin
+      tb_error($sformatf("engine %0d: completion record coll %0d tag %02h, expected coll %0d tag %02h",
+                         engine, record.coll, record.tag, coll.number[15:0], coll.tag));
+      coll.failures++;
+    end
+    if (!(coll.allowed[engine] & cause_bit(record.cause))) begin
+      tb_error($sformatf("engine %0d: %s ended with %s, allowed causes %03h", engine, coll.describe(),
+                         record.cause.name(), coll.allowed[engine]));
+      coll.failures++;
+    end
+    if (record.cause == CauseNone && coll.check_data) check_result(engine, coll);
+    memory[engine].disallow(coll.dst[engine], coll.dst[engine] + coll.bytes());
+    $display("cycle %0d: engine %0d completed %s: %s", cycle, engine, coll.describe(), record.cause.name());
+    if (coll.complete()) finish_coll(coll);
+  endfunction
+
+  function void finish_coll(kz_ar_tb_coll coll);
+    bit all_none = 1;
+    foreach (coll.comm.member[r])
+      if (coll.seen[coll.comm.member[r]] != CauseNone) all_none = 0;
+    if (coll.failures == 0 && all_none) collectives_passed++;
+    if (coll.failures != 0) collectives_failed++;
+  endfunction
+
+  // Destination bytes against the reference model
+  function void check_result(int engine, kz_ar_tb_coll coll);
+    byte unsigned seen[];
+    int unsigned wrong = 0;
+    int first_wrong = -1;
+    if (!coll.expected.exists(engine)) begin
+      tb_error($sformatf("engine %0d: no reference result for %s", engine, coll.describe()));
+      coll.failures++;
+      return;
+    end
+    memory[engine].read_bytes(coll.dst[engine], coll.bytes(), seen);
+    for (int i = 0; i < coll.bytes(); i++)
+      if (seen[i] !== coll.expected[engine].data[i]) begin
+        if (first_wrong < 0) first_wrong = i;
+        wrong++;
+      end
+    bytes_checked += coll.bytes();
+    if (wrong != 0) begin
+      int e = first_wrong - first_wrong % type_bytes(coll.dtype);
+      tb_error($sformatf("engine %0d: %s has %0d wrong bytes, first at offset %0d: element %0d is %s, expected %s",
+                         engine, coll.describe(), wrong, first_wrong, e / type_bytes(coll.dtype),
+                         element_text(seen, e, coll.dtype), element_text(coll.expected[engine].data, e, coll.dtype)));
+      coll.failures++;
+    end
+  endfunction
+
+  function string element_text(byte unsigned data[], int offset, dtype_e dtype);
+    if (dtype == TypeBf16) return $sformatf("%04h", {data[offset+1], data[offset]});
+    return $sformatf("%08h", {data[offset+3], data[offset+2], data[offset+1], data[offset]});
+  endfunction
+
+  // Engine packets as they enter the network
+  function void on_engine_packet(int engine, kz_ar_tb_packet packet);
+    kz_ar_head_t head = packet.head();
+    if (int'(head.kind) > int'(KindAbort)) begin
+      tb_error($sformatf("engine %0d: packet of kind %0d", engine, head.kind));
+      return;
+    end
+    if (head.kind == KindData) begin
+      kz_ar_data_fields_t fields = packet.data_fields();
+      data_packets++;
+      if (fields.reserved != 0) tb_error($sformatf("engine %0d: data packet with bits 127:123 set", engine));
+      if (by_number.exists(head.coll)) begin
+        kz_ar_tb_coll coll = by_number[head.coll];
+        int unsigned pieces = (coll.bytes() + PieceBytes - 1) / PieceBytes;
+        int unsigned length;
+        if (fields.piece >= pieces) begin
+          tb_error($sformatf("engine %0d: %s names a piece past %0d", engine, packet.describe(), pieces));
+          return;
+        end
+        length = fields.piece == pieces - 1 ? coll.bytes() - PieceBytes * (pieces - 1) : PieceBytes;
+        if (packet.flits.size() != 1 + (length + FlitBytes - 1) / FlitBytes)
+          tb_error($sformatf("engine %0d: %s for a piece of %0d bytes", engine, packet.describe(), length));
+        else if (length % FlitBytes != 0 &&
+                 (packet.flits[packet.flits.size()-1] >> (8 * (length % FlitBytes))) != '0)
+          tb_error($sformatf("engine %0d: %s has unused bytes set in its last flit", engine, packet.describe()));
+      end
+    end else begin
+      control_packets[head.kind]++;
+      if (packet.flits.size() != 1)
+        tb_error($sformatf("engine %0d: %s is not one flit", engine, packet.describe()));
+    end
+  endfunction
+
+  // Host traffic
+  function void host_expect(int unsigned id, int to, kz_ar_tb_packet packet);
+    host_pending[id] = packet;
+    host_to[id] = to;
+  endfunction
+
+  function void host_lost(kz_ar_tb_packet packet);
+    int unsigned id = packet.flits[0][127:96];
+    if (host_pending.exists(id)) begin
+      host_pending.delete(id);
+      host_to.delete(id);
+      host_lost_count++;
+    end
+  endfunction
+
+  // Router-owned header bits 47:24 are left out of the comparison
+  function void host_arrived(int engine, bit [127:0] flits[$]);
+    int unsigned id = flits[0][127:96];
+    kz_ar_tb_packet want;
+    bit same;
+    if (!host_pending.exists(id)) begin
+      tb_error($sformatf("host %0d: packet id %0d unexpected or delivered twice", engine, id));
+      return;
+    end
+    want = host_pending[id];
+    if (host_to[id] != engine)
+      tb_error($sformatf("host %0d: packet id %0d for engine %0d", engine, id, host_to[id]));
+    same = want.flits.size() == flits.size();
+    if (same)
+      foreach (flits[f]) begin
+        bit [127:0] a = flits[f];
+        bit [127:0] b = want.flits[f];
+        if (f == 0) begin
+          a[HeaderWidth-1:24] = '0;
+          b[HeaderWidth-1:24] = '0;
+        end
+        if (a !== b) same = 0;
+      end
+    if (!same)
+      tb_error($sformatf("host %0d: packet id %0d changed: %0d flits, head %032h, expected %0d flits, head %032h",
+                         engine, id, flits.size(), flits[0], want.flits.size(), want.flits[0]));
+    host_pending.delete(id);
+    host_to.delete(id);
+    host_delivered++;
+  endfunction
+
+  function void final_check();
+    for (int e = 0; e < MaxEngines; e++)
+      for (int i = 0; i < owed[e].size(); i++)
+        tb_error($sformatf("engine %0d: no completion record for %s", e, owed[e][i].describe()));
+    if (host_pending.size() != 0) begin
+      int unsigned id;
+      void'(host_pending.first(id));
+      tb_error($sformatf("%0d host packets never arrived, first id %0d for engine %0d", host_pending.size(), id,
+                         host_to[id]));
+    end
+  endfunction
+endclass

@@ -1,0 +1,989 @@
+// Directed and random tests of the all-reduce engine, selected by +test=NAME
+
+class kz_ar_tb_tests;
+  kz_ar_tb_env env;
+
+  // An empty member list makes a communicator of the first engines
+  int first_engines[$];
+
+  // Bounds of the testbench for waits that the specification does not time
+  localparam int unsigned CollLimit = 400000;
+  localparam int unsigned FormGap = 20;
+
+  function new(kz_ar_tb_env env);
+    this.env = env;
+  endfunction
+
+  static function bit known(string name);
+    case (name)
+      "ar_smoke", "ar_int32_sum", "ar_int32_max", "ar_int32_min", "ar_fp32_sum", "ar_fp32_max",
+      "ar_fp32_min", "ar_bf16_sum", "ar_bf16_max", "ar_bf16_min", "ar_ring_1", "ar_ring_2", "ar_ring_3",
+      "ar_ring_16", "ar_shape_4x4x1", "ar_shape_1x4x4", "ar_shape_4x1x4", "ar_copy", "ar_copy_in_place",
+      "ar_in_place", "ar_apart", "ar_uneven", "ar_empty_chunks", "ar_back_to_back", "ar_grid_scattered",
+      "ar_drop", "ar_reorder", "ar_late", "ar_transport_mix", "ar_late_doorbell", "ar_partner_behind",
+      "ar_stale", "ar_ejected", "ar_err_retry", "ar_err_probe", "ar_err_memory_read",
+      "ar_err_memory_write", "ar_err_descriptor", "ar_err_firmware", "ar_err_firmware_first", "ar_err_firmware_idle",
+      "ar_err_flood_halt", "ar_reset_one", "ar_apb_first_cycle", "ar_regs", "ar_irq", "ar_host_coll_bit",
+      "ar_random_1", "ar_random_2", "ar_random_3", "ar_random_4", "ar_random_5", "ar_random_6",
+      "ar_drop_heavy", "ar_late_wait", "ar_host_load", "ar_backpressure", "ar_perf_bandwidth", "ar_perf_latency":
+        return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  task run(string name);
+    int unsigned latency;
+    if ($value$plusargs("mem_latency=%d", latency))
+      for (int e = 0; e < env.engines; e++) env.memory[e].latency_mean = latency;
+    $display("test %s, %0d engines, memory latency %0d", name, env.engines, env.memory[0].latency_mean);
+    if (name != "ar_apb_first_cycle") env.reset_all();
+
+    case (name)
+      "ar_smoke": smoke();
+      "ar_int32_sum": type_op(TypeInt32, OpSum);
+      "ar_int32_max": type_op(TypeInt32, OpMax);
+      "ar_int32_min": type_op(TypeInt32, OpMin);
+      "ar_fp32_sum": type_op(TypeFp32, OpSum);
+      "ar_fp32_max": type_op(TypeFp32, OpMax);
+      "ar_fp32_min": type_op(TypeFp32, OpMin);
+      "ar_bf16_sum": type_op(TypeBf16, OpSum);
+      "ar_bf16_max": type_op(TypeBf16, OpMax);
+      "ar_bf16_min": type_op(TypeBf16, OpMin);
+      "ar_ring_1": shape(1, 4, 1, 3000, TypeFp32, OpSum);
+      "ar_ring_2": shape(2, 1, 1, 3000, TypeFp32, OpSum);
+      "ar_ring_3": shape(3, 1, 1, 3001, TypeInt32, OpSum);
+      "ar_ring_16": shape(16, 1, 1, 8192, TypeFp32, OpSum);
+      "ar_shape_4x4x1": shape(4, 4, 1, 8192, TypeFp32, OpSum);
+      "ar_shape_1x4x4": shape(1, 4, 4, 8192, TypeBf16, OpSum);
+      "ar_shape_4x1x4": shape(4, 1, 4, 8192, TypeInt32, OpMax);
+      "ar_copy": copy(0);
+      "ar_copy_in_place": copy(1);
+      "ar_in_place": shape(2, 2, 2, 4000, TypeFp32, OpSum, 1);
+      "ar_apart": shape(2, 2, 2, 4000, TypeFp32, OpSum, 0);
+      "ar_uneven": uneven();
+      "ar_empty_chunks": empty_chunks();
+      "ar_back_to_back": back_to_back();
+      "ar_grid_scattered": grid_scattered();
+      "ar_drop": transport(20, 0, 0, 0);
+      "ar_reorder": transport(0, 1, 0, 0);
+      "ar_late": transport(0, 0, 10, 0);
+      "ar_transport_mix": transport(10, 1, 5, 10);
+      "ar_late_doorbell": late_doorbell();
+      "ar_partner_behind": partner_behind();
+      "ar_stale": stale();
+      "ar_ejected": transport(0, 0, 0, 30);
+      "ar_err_retry": dead_node(0);
+      "ar_err_probe": dead_node(1);
+      "ar_err_memory_read": memory_error(0, 5);
+      "ar_err_memory_write": memory_error(1, 0);
+      "ar_err_descriptor": bad_descriptor();
+      "ar_err_firmware": firmware_abort(2);
+      "ar_err_firmware_first": firmware_abort(0);
+      "ar_err_firmware_idle": firmware_abort_idle();
+      "ar_err_flood_halt": flood_halt();
+      "ar_reset_one": reset_one();
+      "ar_apb_first_cycle": apb_first_cycle();
+      "ar_regs": regs();
+      "ar_irq": irq();
+      "ar_host_coll_bit": host_coll_bit();
+      "ar_random_1": random_mix(6);
+      "ar_random_2": random_mix(8);
+      "ar_random_3": random_mix(10);
+      "ar_random_4": random_mix(12);
+      "ar_random_5": random_mix(12);
+      "ar_random_6": random_mix(12);
+      "ar_drop_heavy": transport(50, 0, 0, 0);
+      "ar_late_wait": late_wait();
+      "ar_host_load": host_load();
+      "ar_backpressure": backpressure();
+      "ar_perf_bandwidth": perf_bandwidth();
+      "ar_perf_latency": perf_latency();
+      default: begin
+        tb_error($sformatf("unknown test %s", name));
+        return;
+      end
+    endcase
+    env.finish(name);
+  endtask
+
+  // Common steps
+  function bit need(int unsigned engines, string what);
+    if (env.engines >= engines) return 1;
+    tb_error($sformatf("%s needs %0d engines, the build has %0d", what, engines, env.engines));
+    return 0;
+  endfunction
+
+  // One collective on a fresh communicator of the first kx*ky*kz engines
+  task shape(int unsigned kx, int unsigned ky, int unsigned kz, int unsigned count, dtype_e dtype, op_e op,
+             bit in_place = 0, int unsigned special_percent = 0);
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll coll;
+    if (!need(kx * ky * kz, "shape")) return;
+    comm = env.make_comm(kx, ky, kz, first_engines, $urandom_range(65535, 0));
+    env.form(comm);
+    coll = env.make_coll(comm, count, dtype, op, in_place ? "in place" : "apart", in_place,
+                         special_percent);
+    env.post_all(coll, 200);
+    env.wait_coll(coll, CollLimit);
+  endtask
+
+  task smoke();
+    shape(2, 1, 1, 256, TypeInt32, OpSum);
+  endtask
+
+  // Special values, then a vector of nothing else
+  task type_op(dtype_e dtype, op_e op);
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll coll;
+    if (!need(4, "type test")) return;
+    comm = env.make_comm(2, 2, 1);
+    env.form(comm);
+    coll = env.make_coll(comm, 1001, dtype, op, "special values", 0, 20);
+    env.post_all(coll, 100);
+    env.wait_coll(coll, CollLimit);
+    coll = env.make_coll(comm, 640, dtype, op, "only special values", 1, 100);
+    env.post_all(coll, 100);
+    env.wait_coll(coll, CollLimit);
+  endtask
+
+  // Every ring of one: a copy, or nothing in place
+  task copy(bit in_place);
+    kz_ar_tb_comm comm = env.make_comm(1, 1, 1);
+    int unsigned counts[] = '{1, 32, 33, 1000, 4096};
+    env.form(comm);
+    foreach (counts[i]) begin
+      kz_ar_tb_coll coll = env.make_coll(comm, counts[i], i % 2 ? TypeBf16 : TypeFp32, OpSum,
+                                         in_place ? "in place" : "copy", in_place);
+      int unsigned writes = env.memory[0].write_count;
+      env.post_all(coll);
+      env.wait_coll(coll, CollLimit);
+      if (in_place && env.memory[0].write_count != writes)
+        tb_error($sformatf("in-place copy wrote %0d bursts", env.memory[0].write_count - writes));
+    end
+  endtask
+
+  // Counts whose pieces and chunks do not divide evenly
+  task uneven();
+    kz_ar_tb_comm comm;
+    int unsigned counts[] = '{1, 31, 33, 97, 1000, 1025, 3001};
+    if (!need(3, "uneven")) return;
+    comm = env.make_comm(3, 1, 1);
+    env.form(comm);
+    foreach (counts[i]) begin
+      kz_ar_tb_coll coll = env.make_coll(comm, counts[i], dtype_e'(i % 3), OpSum, "uneven", i % 2);
+      env.post_all(coll, 50);
+      env.wait_coll(coll, CollLimit);
+    end
+  endtask
+
+  // Fewer pieces than ranks leave chunks empty
+  task empty_chunks();
+    kz_ar_tb_comm comm;
+    int unsigned counts[] = '{1, 32, 64, 96, 200};
+    if (!need(16, "empty chunks")) return;
+    comm = env.make_comm(16, 1, 1);
+    env.form(comm);
+    foreach (counts[i]) begin
+      kz_ar_tb_coll coll = env.make_coll(comm, counts[i], TypeFp32, OpSum, "ring of 16");
+      env.post_all(coll, 50);
+      env.wait_coll(coll, CollLimit);
+    end
+    comm = env.make_comm(4, 2, 2, first_engines, comm.next_coll);
+    env.form(comm);
+    foreach (counts[i]) begin
+      kz_ar_tb_coll coll = env.make_coll(comm, counts[i], TypeInt32, OpMin, "4x2x2");
+      env.post_all(coll, 50);
+      env.wait_coll(coll, CollLimit);
+    end
+  endtask
+
+  // Four queued at once, then four more as the first ones finish
+  task back_to_back();
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll colls[$];
+    if (!need(4, "back to back")) return;
+    comm = env.make_comm(2, 2, 1, first_engines, 16'hFFFE);
+    env.form(comm);
+    for (int i = 0; i < 8; i++) begin
+      colls.push_back(env.make_coll(comm, $urandom_range(3000, 1), dtype_e'($urandom_range(2, 0)),
+                                    op_e'($urandom_range(2, 0)), "queued", $urandom_range(1, 0)));
+      if (i >= 4) env.wait_coll(colls[i-4], CollLimit);
+      env.post_all(colls[i], 20);
+    end
+    foreach (colls[i]) if (error_count == 0) env.wait_coll(colls[i], CollLimit);
+  endtask
+
+  // A grid on node numbers scattered over the 12-bit space, ranks in shuffled engine order
+  task grid_scattered();
+    int unsigned nodes[$];
+    int members[$];
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll coll;
+    int kx = 7;
+    int ky = env.engines / 7;
+    if (!need(14, "grid")) return;
+    while (nodes.size() < env.engines) begin
+      int unsigned node = $urandom_range(4095, 0);
+      if (!(node inside {nodes})) nodes.push_back(node);
+    end
+    env.network.set_nodes(nodes);
+    for (int e = 0; e < kx * ky; e++) members.push_back(e);
+    members.shuffle();
+    $display("grid %0dx%0dx1 on nodes %p, ranks on engines %p", kx, ky, nodes, members);
+    comm = env.make_comm(kx, ky, 1, members);
+    env.form(comm);
+    coll = env.make_coll(comm, 5000, TypeFp32, OpSum, "scattered grid");
+    env.post_all(coll, 300);
+    env.wait_coll(coll, CollLimit);
+    coll = env.make_coll(comm, 333, TypeBf16, OpMax, "scattered grid", 1, 20);
+    env.post_all(coll, 300);
+    env.wait_coll(coll, CollLimit);
+  endtask
+
+  // Drops, reordering, late copies and ejection in the network, short timers so that
+  // retransmission and probes happen often
+  task transport(int unsigned drop_permille, bit reorder, int unsigned late_permille, int unsigned eject_permille);
+    kz_ar_tb_comm comm;
+    if (!need(8, "transport")) return;
+    // The retransmit time stays above the longest round trip of the network model
+    env.retx_time = reorder ? 1024 : 256;
+    env.recv_timeout = 2 * env.retx_time;
+    env.retry_limit = 8;
+    env.network.drop_permille = drop_permille;
+    env.network.reorder = reorder;
+    if (reorder) env.network.delay_max = 300;
+    env.network.late_permille = late_permille;
+    env.network.late_min = 600;
+    env.network.late_max = 3000;
+    env.network.eject_permille = eject_permille;
+    if (drop_permille != 0) env.required.push_back(CntRetransmit);
+    if (late_permille != 0) env.required.push_back(CntDuplicate);
+    if (eject_permille != 0) env.required.push_back(CntEjected);
+    comm = env.make_comm(2, 2, 2);
+    env.form(comm);
+    env.host_traffic(comm.member, 5);
+    for (int i = 0; i < 3; i++) begin
+      kz_ar_tb_coll coll = env.make_coll(comm, 2000 + 1111 * i, dtype_e'(i), OpSum, "transport", i == 1);
+      env.post_all(coll, 200);
+      env.wait_coll(coll, CollLimit);
+    end
+  endtask
+
+  // One member rings ten retry periods after the others
+  task late_doorbell();
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll coll;
+    int unsigned period;
+    if (!need(4, "late doorbell")) return;
+    env.retx_time = 256;
+    env.retry_limit = 4;
+    period = env.retx_time * env.retry_limit;
+    comm = env.make_comm(4, 1, 1);
+    env.form(comm);
+    coll = env.make_coll(comm, 3000, TypeFp32, OpSum, "late doorbell");
+    env.required.push_back(CntWaitSent);
+    for (int r = 0; r < 3; r++) env.post(coll, comm.member[r]);
+    env.wait_cycles(10 * period);
+    env.post(coll, comm.member[3]);
+    env.wait_coll(coll, CollLimit);
+  endtask
+
+  // A member with slow memory that rings late runs several phases behind its ring partners
+  task partner_behind();
+    kz_ar_tb_comm comm;
+    if (!need(8, "partner behind")) return;
+    comm = env.make_comm(2, 2, 2);
+    env.form(comm);
+    env.memory[comm.member[7]].latency_mean = 1200;
+    env.required.push_back(CntWaitSent);
+    for (int i = 0; i < 2; i++) begin
+      kz_ar_tb_coll coll = env.make_coll(comm, 6000, TypeFp32, OpSum, "partner behind");
+      for (int r = 0; r < 7; r++) env.post(coll, comm.member[r]);
+      env.wait_cycles(3000);
+      env.post(coll, comm.member[7]);
+      env.wait_coll(coll, CollLimit);
+    end
+  endtask
+
+  // Data packets of an old collective delivered while a later one runs: counted stale, dropped
+  task stale();
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll colls[3];
+    int unsigned counted[MaxEngines];
+    int unsigned injected[MaxEngines];
+    if (!need(4, "stale")) return;
+    comm = env.make_comm(2, 2, 1);
+    env.form(comm);
+    env.required.push_back(CntStale);
+    env.network.record_coll = comm.next_coll;
+    for (int i = 0; i < 3; i++) colls[i] = env.make_coll(comm, 2000, TypeFp32, OpSum, "stale");
+    env.post_all(colls[0], 50);
+    env.wait_coll(colls[0], CollLimit);
+    env.network.record_coll = -1;
+    env.post_all(colls[1], 50);
+    env.wait_coll(colls[1], CollLimit);
+    foreach (comm.member[r]) begin
+      int e = comm.member[r];
+      env.fw[e].read_counter(CntStale, counted[e]);
+      injected[e] = 0;
+    end
+    env.post_all(colls[2], 50);
+    foreach (env.network.recorded[i]) begin
+      kz_ar_tb_packet packet = env.network.recorded[i];
+      int to = env.network.index_of[packet.dest()];
+      env.network.inject(to, packet, $urandom_range(1500, 10));
+      injected[to]++;
+    end
+    $display("%0d data packets of collective %0d delivered again during collective %0d",
+             env.network.recorded.size(), colls[0].number, colls[2].number);
+    env.wait_coll(colls[2], CollLimit);
+    env.wait_quiet(20000);
+    foreach (comm.member[r]) begin
+      int e = comm.member[r];
+      int unsigned after;
+      env.fw[e].read_counter(CntStale, after);
+      if (after - counted[e] != injected[e])
+        tb_error($sformatf("engine %0d: CNT_STALE rose by %0d for %0d stale packets", e, after - counted[e],
+                           injected[e]));
+    end
+  endtask
+
+  // Causes that a member of a failing collective may end with
+  function void expect_failure(kz_ar_tb_coll coll, int engine, int unsigned mask);
+    coll.allowed[engine] = mask;
+  endfunction
+
+  // The reference model's outcome of a fault narrows the causes the test allows. A culprit that
+  // the model gives no record keeps the test's own mask.
+  function void model_outcome(kz_ar_tb_coll coll, kz_ar_fault_e fault, int culprit);
+    kz_ar_model model = new(coll.comm.size[0], coll.comm.size[1], coll.comm.size[2]);
+    int unsigned culprits[$];
+    culprits.push_back(culprit);
+    foreach (coll.comm.member[r])
+      model.comm.set_node(coll.comm.coord(r, 0), coll.comm.coord(r, 1), coll.comm.coord(r, 2),
+                          env.network.node_of[coll.comm.member[r]]);
+    foreach (coll.comm.member[r]) begin
+      kz_ar_expect_t outcome = model.expected_status(r, fault, culprits, 1'b1);
+      int e = coll.comm.member[r];
+      if (!outcome.record) continue;
+      if ((coll.allowed[e] & outcome.causes) == 0)
+        tb_error($sformatf("engine %0d: the test allows causes %03h, the reference model %03h", e, coll.allowed[e],
+                           outcome.causes));
+      else coll.allowed[e] &= outcome.causes;
+    end
+  endfunction
+
+  // Every member halted with the failed collective number
+  task check_halted(kz_ar_tb_comm comm, int unsigned coll, int skip = -1);
+    foreach (comm.member[r]) begin
+      int e = comm.member[r];
+      kz_ar_tb_firmware::status_t status;
+      kz_ar_tb_firmware::error_info_t info;
+      if (e == skip) continue;
+      env.fw[e].read_status(status);
+      env.fw[e].read_error(info);
+      if (!status.halted) tb_error($sformatf("engine %0d not halted after collective %0d failed", e, coll));
+      if (!info.valid || info.coll != coll[15:0])
+        tb_error($sformatf("engine %0d: ERR_INFO valid %b coll %0d, expected collective %0d", e, info.valid,
+                           info.coll, coll));
+
+      // Every halt follows an error, and a halt by abort packet also shows the abort
+      begin
+        bit [31:0] irq_status;
+        env.fw[e].read(RegIrqStatus, irq_status);
+        if (!irq_status[IrqHalted])
+          tb_error($sformatf("engine %0d: IRQ_STATUS %03b without the halted bit", e, irq_status[2:0]));
+        if (info.cause == CauseAbortPkt && !irq_status[IrqAbort])
+          tb_error($sformatf("engine %0d: halted by an abort packet, IRQ_STATUS %03b", e, irq_status[2:0]));
+      end
+    end
+  endtask
+
+  task error_info(int e, output kz_ar_tb_firmware::error_info_t info);
+    env.fw[e].read_error(info);
+    $display("engine %0d: ERR_INFO coll %0d phase %0d step %0d cause %s remote %s peer %03h origin %03h", e,
+             info.coll, info.phase, info.step, info.cause.name(), info.remote.name(), info.peer, info.origin);
+  endtask
+
+  // Halt clear everywhere, a new collective number, and a collective that must complete
+  task recover(kz_ar_tb_comm comm, int unsigned first_coll, int reprogram = -1);
+    kz_ar_tb_coll coll;
+    foreach (comm.member[r]) begin
+      int e = comm.member[r];
+      kz_ar_tb_firmware::error_info_t info;
+      env.network.dead[e] = 0;
+      if (e == reprogram) begin
+        env.program_member(comm, r);
+        env.fw[e].set_enable(1);
+      end
+      env.fw[e].halt_clear();
+      env.fw[e].read_error(info);
+      if (info.valid) tb_error($sformatf("engine %0d: ERR_INFO still valid after halt_clear", e));
+    end
+    comm.next_coll = first_coll;
+    foreach (comm.member[r]) env.fw[comm.member[r]].set_coll_start(first_coll);
+    coll = env.make_coll(comm, 2500, TypeFp32, OpSum, "after recovery");
+    env.post_all(coll, 50);
+    env.wait_coll(coll, CollLimit);
+  endtask
+
+  // A member cut off in mid-collective. Its predecessor finds it by the retry limit; with a
+  // short receive timeout at its successor, that one finds it by the probe limit first.
+  task dead_node(bit probe);
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll coll;
+    int dead;
+    int pred;
+    int succ;
+    int unsigned died_at;
+    int unsigned bound;
+    int finder;
+    kz_ar_tb_firmware::error_info_t info;
+    if (!need(4, "dead node")) return;
+    env.retx_time = probe ? 4096 : 256;
+    env.retry_limit = 4;
+    env.recv_timeout = probe ? 4096 : 1024;
+    comm = env.make_comm(4, 1, 1);
+    env.form(comm);
+    dead = comm.member[2];
+    pred = comm.member[1];
+    succ = comm.member[3];
+    if (probe) begin
+      env.fw[succ].write(RegRecvTimeout, 128);
+      env.fw[succ].write(RegRetryLimit, 2);
+    end
+    coll = env.make_coll(comm, 16000, TypeInt32, OpSum, probe ? "dead predecessor" : "dead successor");
+    foreach (comm.member[r]) expect_failure(coll, comm.member[r], cause_bit(CauseAbortPkt));
+    expect_failure(coll, dead, AnyFailure);
+    finder = probe ? succ : pred;
+    expect_failure(coll, finder, cause_bit(probe ? CauseProbeLimit : CauseRetryLimit));
+    model_outcome(coll, FaultSilent, 2);
+    env.post_all(coll, 20);
+    env.wait_cycles(600);
+    env.network.dead[dead] = 1;
+    died_at = now();
+    $display("cycle %0d: node %03h (engine %0d) cut off", died_at, env.network.node_of[dead], dead);
+    env.wait_coll(coll, CollLimit);
+
+    // Survivors halt within the specification's bound after the death
+    bound = env.recv_timeout + 2 * env.retry_limit * env.retx_time + 2000;
+    foreach (comm.member[r]) begin
+      int e = comm.member[r];
+      if (e == dead || !coll.done.exists(e)) continue;
+      if (coll.done_at[e] - died_at > bound + env.poll_period)
+        tb_error($sformatf("engine %0d ended collective %0d %0d cycles after the death, bound %0d", e, coll.number,
+                           coll.done_at[e] - died_at, bound));
+    end
+    check_halted(comm, coll.number);
+    error_info(finder, info);
+    if (info.peer != env.network.node_of[dead])
+      tb_error($sformatf("engine %0d: ERR_PEER peer %03h, expected the dead node %03h", finder, info.peer,
+                         env.network.node_of[dead]));
+    foreach (comm.member[r]) begin
+      int e = comm.member[r];
+      if (e == dead || e == finder) continue;
+      error_info(e, info);
+      if (info.cause == CauseAbortPkt && info.origin != env.network.node_of[finder])
+        tb_error($sformatf("engine %0d: abort origin %03h, expected %03h", e, info.origin,
+                           env.network.node_of[finder]));
+    end
+    recover(comm, coll.number + 100);
+  endtask
+
+  // A memory error response at one member
+  task memory_error(bit on_write, int rank);
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll coll;
+    int origin;
+    kz_ar_tb_firmware::error_info_t info;
+    if (!need(8, "memory error")) return;
+    comm = env.make_comm(2, 2, 2);
+    env.form(comm);
+    origin = comm.member[rank];
+    coll = env.make_coll(comm, 8000, TypeFp32, OpSum, on_write ? "write error" : "read error");
+    foreach (comm.member[r]) expect_failure(coll, comm.member[r], cause_bit(CauseAbortPkt) | cause_bit(CauseNone));
+    expect_failure(coll, origin, cause_bit(CauseMemory));
+    model_outcome(coll, FaultMemory, rank);
+    if (on_write) env.memory[origin].write_error_at = env.memory[origin].write_count + 30;
+    else env.memory[origin].read_error_at = env.memory[origin].read_count + 40;
+    env.post_all(coll, 20);
+    env.wait_coll(coll, CollLimit);
+    env.memory[origin].write_error_at = 0;
+    env.memory[origin].read_error_at = 0;
+    check_halted(comm, coll.number);
+    foreach (comm.member[r]) begin
+      int e = comm.member[r];
+      error_info(e, info);
+      if (e == origin && info.cause != CauseMemory)
+        tb_error($sformatf("engine %0d: ERR_INFO cause %s, expected CauseMemory", e, info.cause.name()));
+      if (e != origin && info.cause == CauseAbortPkt &&
+          (info.origin != env.network.node_of[origin] || info.remote != CauseMemory))
+        tb_error($sformatf("engine %0d: abort from %03h with remote cause %s, expected %03h and CauseMemory", e,
+                           info.origin, info.remote.name(), env.network.node_of[origin]));
+    end
+    recover(comm, coll.number + 1);
+  endtask
+
+  // Descriptors that break a rule, posted at one member of a pair; the other ends by abort
+  task bad_descriptor();
+    kz_ar_tb_comm comm;
+    string names[] = '{"misaligned source", "misaligned destination", "zero count", "type 3", "op 3",
+                       "overlapping ranges", "ring of 17", "rank past size"};
+    if (!need(2, "bad descriptor")) return;
+    comm = env.make_comm(2, 1, 1, first_engines, 100);
+    env.form(comm);
+    foreach (names[v]) begin
+      kz_ar_tb_coll coll = env.make_coll(comm, 500, TypeFp32, OpSum, names[v]);
+      int bad = comm.member[1];
+      bit [47:0] src = coll.src[bad];
+      bit [47:0] dst = coll.dst[bad];
+      int unsigned count = coll.count;
+      dtype_e dtype = coll.dtype;
+      op_e op = coll.op;
+      bit refused;
+      int unsigned rung_at;
+      expect_failure(coll, bad, cause_bit(CauseDescriptor));
+      expect_failure(coll, comm.member[0], cause_bit(CauseAbortPkt));
+      case (v)
+        0: src += 64;
+        1: dst += 32;
+        2: count = 0;
+        3: dtype = dtype_e'(3);
+        4: op = op_e'(3);
+        5: dst = src + 128;
+        6: env.fw[bad].set_comm(17, 1, 1, 1, 0, 0);
+        default: env.fw[bad].set_comm(2, 1, 1, 2, 0, 0);
+      endcase
+      env.post(coll, comm.member[0]);
+      env.fw[bad].post(src, dst, count, dtype, op, coll.tag, refused, rung_at);
+      if (refused) tb_error($sformatf("doorbell of the %s descriptor refused", names[v]));
+      env.wait_coll(coll, CollLimit, names[v]);
+      check_halted(comm, coll.number);
+
+      // Doorbells are refused while halted
+      env.fw[bad].post(coll.src[bad], coll.dst[bad], 32, TypeFp32, OpSum, 8'h55, refused, rung_at);
+      if (!refused) tb_error("doorbell taken while halted");
+      if (v >= 6) env.fw[bad].set_comm(2, 1, 1, 1, 0, 0);
+      recover(comm, comm.next_coll + 7);
+    end
+  endtask
+
+  // CTRL.abort at one member in mid-collective
+  task firmware_abort(int rank);
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll coll;
+    kz_ar_tb_firmware::error_info_t info;
+    int origin;
+    if (!need(4, "firmware abort")) return;
+    comm = env.make_comm(4, 1, 1);
+    env.form(comm);
+    origin = comm.member[rank];
+    coll = env.make_coll(comm, 20000, TypeFp32, OpSum, "firmware abort");
+    foreach (comm.member[r]) expect_failure(coll, comm.member[r], cause_bit(CauseAbortPkt));
+    expect_failure(coll, origin, cause_bit(CauseFirmware));
+    model_outcome(coll, FaultFirmware, rank);
+    env.post_all(coll, 20);
+    env.wait_cycles(1500);
+    env.fw[origin].abort();
+    env.wait_coll(coll, CollLimit);
+    check_halted(comm, coll.number);
+    foreach (comm.member[r]) begin
+      error_info(comm.member[r], info);
+      if (comm.member[r] != origin && info.origin != env.network.node_of[origin])
+        tb_error($sformatf("engine %0d: abort origin %03h, expected %03h", comm.member[r], info.origin,
+                           env.network.node_of[origin]));
+    end
+    recover(comm, coll.number + 1);
+  endtask
+
+  // CTRL.abort with nothing running halts the engine until halt_clear
+  task firmware_abort_idle();
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll coll;
+    kz_ar_tb_firmware::status_t status;
+    bit refused;
+    int unsigned rung_at;
+    if (!need(2, "firmware abort when idle")) return;
+    comm = env.make_comm(2, 1, 1);
+    env.form(comm);
+    env.fw[0].abort();
+    env.fw[0].read_status(status);
+    if (!status.halted) tb_error("engine 0 not halted by CTRL.abort with nothing running");
+    env.fw[0].post(48'h1000, 48'h2000, 32, TypeFp32, OpSum, 8'h11, refused, rung_at);
+    if (!refused) tb_error("doorbell taken while halted");
+    env.fw[0].halt_clear();
+    env.fw[0].read_status(status);
+    if (status.halted) tb_error("engine 0 still halted after halt_clear");
+    coll = env.make_coll(comm, 1000, TypeInt32, OpMax, "after idle abort");
+    env.post_all(coll, 20);
+    env.wait_coll(coll, CollLimit);
+  endtask
+
+  // Abort flood with two more descriptors queued at every member, halt everywhere, then halt
+  // clear and a new collective
+  task flood_halt();
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll colls[3];
+    int origin;
+    if (!need(8, "flood")) return;
+    comm = env.make_comm(2, 2, 2, first_engines, 16'hFFF0);
+    env.form(comm);
+    origin = comm.member[3];
+    for (int i = 0; i < 3; i++) colls[i] = env.make_coll(comm, 6000, TypeFp32, OpSum, "flood");
+    foreach (comm.member[r]) begin
+      expect_failure(colls[0], comm.member[r], cause_bit(CauseAbortPkt) | cause_bit(CauseNone));
+      expect_failure(colls[1], comm.member[r], cause_bit(CauseAbortPkt) | cause_bit(CauseFlushed));
+      expect_failure(colls[2], comm.member[r], cause_bit(CauseAbortPkt) | cause_bit(CauseFlushed));
+    end
+    expect_failure(colls[0], origin, cause_bit(CauseMemory));
+    expect_failure(colls[1], origin, cause_bit(CauseFlushed));
+    expect_failure(colls[2], origin, cause_bit(CauseFlushed));
+    env.memory[origin].read_error_at = env.memory[origin].read_count + 60;
+    for (int i = 0; i < 3; i++) env.post_all(colls[i]);
+    for (int i = 0; i < 3; i++) env.wait_coll(colls[i], CollLimit);
+    env.memory[origin].read_error_at = 0;
+    check_halted(comm, colls[0].number);
+    recover(comm, colls[2].number + 1);
+  endtask
+
+  // Reset of one member in mid-collective: it comes back disabled and answers with aborts
+  task reset_one();
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll coll;
+    int victim;
+    if (!need(4, "reset one")) return;
+    env.retx_time = 512;
+    comm = env.make_comm(2, 2, 1);
+    env.form(comm);
+    victim = comm.member[3];
+    coll = env.make_coll(comm, 16000, TypeFp32, OpSum, "reset of one member");
+    foreach (comm.member[r])
+      expect_failure(coll, comm.member[r], cause_bit(CauseAbortPkt) | cause_bit(CauseRetryLimit) |
+                     cause_bit(CauseProbeLimit));
+    env.post_all(coll, 20);
+    env.wait_cycles(1200);
+    env.scoreboard.owed[victim].delete();
+    env.pins[victim].rst_n <= 1'b0;
+    env.wait_cycles(20);
+    env.pins[victim].rst_n <= 1'b1;
+    env.fw[victim].enabled = 0;
+    coll.done[victim] = 1;
+    coll.seen[victim] = CauseDisabled;
+    env.wait_coll(coll, CollLimit);
+    check_halted(comm, coll.number, victim);
+    recover(comm, coll.number + 1, victim);
+  endtask
+
+  // APB transfer whose setup phase is the first cycle out of reset
+  task apb_first_cycle();
+    bit [31:0] data;
+    bit slverr;
+    for (int e = 0; e < env.engines; e++) env.pins[e].rst_n <= 1'b0;
+    env.wait_cycles(8);
+    for (int e = 1; e < env.engines; e++) env.pins[e].rst_n <= 1'b1;
+    env.apb[0].transfer_at_release(1'b0, RegId, '0, data, slverr);
+    if (slverr || data != IdValue)
+      tb_error($sformatf("ID read in the first cycle after reset: %08h, PSLVERR %b", data, slverr));
+    env.pins[0].rst_n <= 1'b0;
+    env.wait_cycles(4);
+    env.apb[0].transfer_at_release(1'b1, RegNode, 32'h5A5, data, slverr);
+    if (slverr) tb_error("NODE write in the first cycle after reset refused");
+    env.fw[0].read(RegNode, data);
+    if (data[11:0] != 12'h5A5) tb_error($sformatf("NODE reads %03h after a write in the first cycle", data[11:0]));
+    smoke();
+  endtask
+
+  // Register defaults, read-back and refusals
+  task regs();
+    bit [31:0] data;
+    bit slverr;
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll colls[$];
+    kz_ar_tb_firmware::status_t status;
+    int accepted = 0;
+    bit [11:0] unmapped[] = '{12'h034, 12'h038, 12'h05C, 12'h064, 12'h078, 12'h088, 12'h0FC, 12'h148, 12'hFFC};
+    bit [11:0] read_only[] = '{RegId, RegStatus, RegCompl, RegErrInfo, RegErrPeer};
+    bit [11:0] default_addrs[] = '{RegId, RegCtrl, RegRetxTime, RegRetryLimit, RegRecvTimeout, RegAckCoalesce,
+                                   RegIrqEnable, RegErrInfo, RegCompl};
+    bit [31:0] default_values[] = '{IdValue, 0, DefaultRetxTime, DefaultRetryLimit, DefaultRecvTimeout,
+                                    DefaultAckCoalesce, 0, 0, 0};
+
+    foreach (default_addrs[i]) begin
+      env.fw[0].read(default_addrs[i], data);
+      if (data != default_values[i])
+        tb_error($sformatf("register %03h reads %08h after reset, expected %08h", default_addrs[i], data,
+                           default_values[i]));
+    end
+    env.fw[0].read_status(status);
+    if (status.enabled || status.halted || status.running || status.queued != 0 || status.records != 0)
+      tb_error("STATUS not idle after reset");
+
+    // Read-back of the writable registers
+    begin
+      bit [11:0] addrs[] = '{RegNode, RegComm, RegNbrX, RegNbrY, RegNbrZ, RegCollStart, RegRetxTime, RegRetryLimit,
+                             RegRecvTimeout, RegAckCoalesce, RegDescSrcLo, RegDescSrcHi, RegDescDstLo,
+                             RegDescDstHi, RegDescCount, RegDescCtrl};
+      bit [31:0] masks[] = '{32'h00000FFF, 32'h0FFF7FFF, 32'h0FFF0FFF, 32'h0FFF0FFF, 32'h0FFF0FFF, 32'h0000FFFF,
+                             32'h000FFFFF, 32'h000000FF, 32'h000FFFFF, 32'h000000FF, 32'hFFFFFFFF, 32'h0000FFFF,
+                             32'hFFFFFFFF, 32'h0000FFFF, 32'h0FFFFFFF, 32'h0000FF0F};
+      foreach (addrs[i]) begin
+        bit [31:0] value = $urandom() & masks[i];
+        if (addrs[i] == RegRetxTime || addrs[i] == RegRecvTimeout) value |= 32'h400;
+        if (addrs[i] == RegRetryLimit) value |= 32'h1;
+        if (addrs[i] == RegComm) value = 32'h0_321_0C42;
+        env.fw[0].write(addrs[i], value);
+        env.fw[0].read(addrs[i], data);
+        if ((data & masks[i]) != value)
+          tb_error($sformatf("register %03h reads %08h after a write of %08h", addrs[i], data, value));
+      end
+    end
+
+    // Refusals
+    foreach (unmapped[i]) begin
+      env.fw[0].try_write(unmapped[i], 32'h1, slverr);
+      if (!slverr) tb_error($sformatf("write to unmapped %03h taken", unmapped[i]));
+      env.apb[0].transfer(1'b0, unmapped[i], '0, data, slverr);
+      if (!slverr) tb_error($sformatf("read of unmapped %03h taken", unmapped[i]));
+    end
+    foreach (read_only[i]) begin
+      env.fw[0].try_write(read_only[i], 32'hFFFF_FFFF, slverr);
+      if (!slverr) tb_error($sformatf("write to read-only %03h taken", read_only[i]));
+    end
+
+    // Queue full and COLL_START while running, on a pair whose second member never posts
+    env.reset_all();
+    comm = env.make_comm(2, 1, 1);
+    env.form(comm);
+    for (int i = 0; i < KzArDefaultCfg.DescDepth + 2; i++) begin
+      kz_ar_tb_coll coll = env.make_coll(comm, 300, TypeInt32, OpSum, "queue", 0, 0, 0);
+      bit refused;
+      int unsigned rung_at;
+      env.fw[0].post(coll.src[0], coll.dst[0], coll.count, coll.dtype, coll.op, coll.tag, refused, rung_at);
+      if (refused) begin
+        comm.next_coll--;
+        break;
+      end
+      accepted++;
+      coll.rung_at[0] = rung_at;
+      colls.push_back(coll);
+    end
+    $display("engine 0 took %0d descriptors before refusing the doorbell", accepted);
+    if (accepted < KzArDefaultCfg.DescDepth || accepted > KzArDefaultCfg.DescDepth + 1)
+      tb_error($sformatf("engine 0 took %0d descriptors with a queue of %0d", accepted, KzArDefaultCfg.DescDepth));
+    env.fw[0].try_write(RegCollStart, 32'h1234, slverr);
+    if (!slverr) tb_error("COLL_START write taken while a collective runs");
+    foreach (colls[i]) begin
+      env.scoreboard.expect_record(0, colls[i]);
+      env.scoreboard.expect_record(1, colls[i]);
+      env.post(colls[i], 1);
+    end
+    foreach (colls[i]) env.wait_coll(colls[i], CollLimit);
+  endtask
+
+  // Interrupt of completion records, without the poller
+  task irq();
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll coll;
+    bit [31:0] data;
+    bit valid;
+    kz_ar_compl_t record;
+    if (!need(2, "irq")) return;
+    comm = env.make_comm(2, 1, 1);
+    env.form(comm);
+    env.polling[0] = 0;
+    env.fw[0].write(RegIrqEnable, 32'h0);
+    coll = env.make_coll(comm, 700, TypeBf16, OpMin, "irq");
+    env.post_all(coll);
+    env.wait_cycles(20000);
+    if (env.pins[0].irq !== 1'b0) tb_error("irq high with IRQ_ENABLE clear");
+    env.fw[0].read(RegIrqStatus, data);
+    if (!data[IrqCompletion]) tb_error("IRQ_STATUS completion bit clear after a completion");
+    env.fw[0].write(RegIrqEnable, 32'h1);
+    env.wait_cycles(2);
+    if (env.pins[0].irq !== 1'b1) tb_error("irq low with a completion pending and enabled");
+    env.fw[0].write(RegIrqStatus, 32'h1);
+    env.wait_cycles(2);
+    if (env.pins[0].irq !== 1'b0) tb_error("irq still high after the completion bit was cleared");
+    env.fw[0].pop_completion(valid, record);
+    if (!valid) tb_error("no completion record at engine 0");
+    else env.scoreboard.on_record(0, record, now());
+    env.fw[0].pop_completion(valid, record);
+    if (valid) tb_error("a second completion record at engine 0");
+    env.polling[0] = 1;
+  endtask
+
+  // Host packets with the collective bit set during a collective
+  task host_coll_bit();
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll coll;
+    if (!need(4, "host traffic")) return;
+    comm = env.make_comm(4, 1, 1);
+    env.form(comm);
+    env.host_traffic(comm.member, 25, 20);
+    env.required.push_back(CntHostCollBit);
+    env.network.eject_host_permille = 20;
+    coll = env.make_coll(comm, 12000, TypeFp32, OpSum, "host traffic");
+    env.post_all(coll, 100);
+    env.wait_coll(coll, CollLimit);
+  endtask
+
+  // Every wait held back long enough to reach its sender in a later phase or collective, with
+  // doorbells far apart so that members wait for each other
+  task late_wait();
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll colls[$];
+    if (!need(4, "late waits")) return;
+    env.retx_time = 512;
+    env.recv_timeout = 1024;
+    env.retry_limit = 8;
+    env.network.late_permille = 1000;
+    env.network.late_kinds = 1 << KindWait;
+    env.network.late_min = 800;
+    env.network.late_max = 2500;
+    env.required.push_back(CntWaitSent);
+    comm = env.make_comm(1, 4, 1);
+    env.form(comm);
+    for (int i = 0; i < 8; i++) begin
+      colls.push_back(env.make_coll(comm, $urandom_range(3000, 200), TypeBf16, OpMin, "late waits"));
+      if (i >= KzArDefaultCfg.DescDepth) env.wait_coll(colls[i-KzArDefaultCfg.DescDepth], CollLimit);
+      env.post_all(colls[i], 2500);
+    end
+    foreach (colls[i]) env.wait_coll(colls[i], CollLimit);
+  endtask
+
+  // Host traffic of 0.2 flits per node and cycle on 4x4 engines during a collective
+  task host_load();
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll coll;
+    if (!need(16, "host load")) return;
+    comm = env.make_comm(4, 4, 1);
+    env.form(comm);
+    env.host_traffic(comm.member, 40);
+    env.wait_cycles(500);
+    coll = env.make_coll(comm, 32768, TypeFp32, OpSum, "host load");
+    env.post_all(coll, 100);
+    env.wait_coll(coll, CollLimit);
+  endtask
+
+  // Slow, stalling memory and a slow host egress on every engine
+  task backpressure();
+    kz_ar_tb_comm comm;
+    if (!need(8, "backpressure")) return;
+    for (int e = 0; e < env.engines; e++) begin
+      env.memory[e].latency_mean = 300;
+      env.memory[e].aw_ready_percent = 30;
+      env.memory[e].w_ready_percent = 30;
+      env.memory[e].ar_ready_percent = 30;
+      env.memory[e].r_valid_percent = 30;
+      env.memory[e].b_valid_percent = 30;
+      env.host[e].ready_percent = 20;
+    end
+    env.network.ingress_ready_percent = 50;
+    comm = env.make_comm(2, 2, 2);
+    env.form(comm);
+    env.host_traffic(comm.member, 10);
+    for (int i = 0; i < 3; i++) begin
+      kz_ar_tb_coll coll = env.make_coll(comm, 3000 + 2000 * i, dtype_e'(i), op_e'(i), "backpressure", i == 2);
+      env.post_all(coll, 500);
+      env.wait_coll(coll, CollLimit);
+    end
+  endtask
+
+  // Random shapes, types, counts and network faults on a fixed seed
+  task random_mix(int collectives);
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll colls[$];
+    int members[$];
+    int unsigned kx;
+    int unsigned ky;
+    int unsigned kz;
+    do begin
+      kx = $urandom_range(4, 1);
+      ky = $urandom_range(4, 1);
+      kz = $urandom_range(2, 1);
+    end while (kx * ky * kz > env.engines || kx * ky * kz < 2);
+    for (int e = 0; e < env.engines; e++) members.push_back(e);
+    members.shuffle();
+    members = members[0:kx*ky*kz-1];
+    env.retx_time = 512;
+    env.recv_timeout = 1024;
+    env.retry_limit = 8;
+    env.ack_coalesce = $urandom_range(1, 0) ? $urandom_range(64, 0) : DefaultAckCoalesce;
+    env.network.delay_min = $urandom_range(20, 1);
+    env.network.delay_max = env.network.delay_min + $urandom_range(60, 0);
+    env.network.reorder = $urandom_range(1, 0);
+    env.network.drop_permille = $urandom_range(1, 0) ? $urandom_range(20, 1) : 0;
+    env.network.eject_permille = $urandom_range(1, 0) ? $urandom_range(20, 1) : 0;
+    env.network.late_permille = $urandom_range(1, 0) ? $urandom_range(10, 1) : 0;
+    env.network.late_min = 500;
+    env.network.late_max = 2000;
+    for (int e = 0; e < env.engines; e++) env.memory[e].latency_mean = $urandom_range(200, 20);
+    $display("random mix: %0dx%0dx%0d on engines %p, delay %0d..%0d, reorder %0d, drop %0d, eject %0d, late %0d per mille, ack coalescing %0d",
+             kx, ky, kz, members, env.network.delay_min, env.network.delay_max, env.network.reorder,
+             env.network.drop_permille, env.network.eject_permille, env.network.late_permille, env.ack_coalesce);
+    comm = env.make_comm(kx, ky, kz, members, $urandom_range(65535, 0));
+    env.form(comm);
+    env.host_traffic(members, $urandom_range(20, 0), 5);
+    // At most the queue's depth of descriptors is posted ahead of the oldest unfinished one. Once
+    // a check has failed, the rest would only pile up refusals and time-outs.
+    for (int i = 0; i < collectives && error_count == 0; i++) begin
+      colls.push_back(env.make_coll(comm, $urandom_range(6000, 1), dtype_e'($urandom_range(2, 0)),
+                                    op_e'($urandom_range(2, 0)), "random", $urandom_range(1, 0), 10));
+      if (i >= KzArDefaultCfg.DescDepth) env.wait_coll(colls[i-KzArDefaultCfg.DescDepth], CollLimit);
+      env.post_all(colls[i], $urandom_range(2000, 0));
+      if ($urandom_range(1, 0)) env.wait_coll(colls[i], CollLimit);
+    end
+    foreach (colls[i]) env.wait_coll(colls[i], CollLimit);
+  endtask
+
+  // Bus bandwidth of a 1 MiB fp32 sum on 4x4 engines, from the last doorbell to the last record
+  task perf_bandwidth();
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll coll;
+    int unsigned first;
+    int unsigned last;
+    int unsigned count = 262144;
+    real moved;
+    if (!need(16, "bandwidth")) return;
+    void'($value$plusargs("count=%d", count));
+    env.poll_period = 4096;
+    comm = env.make_comm(4, 4, 1);
+    env.form(comm);
+    coll = env.make_coll(comm, count, TypeFp32, OpSum, "bandwidth");
+    env.post_all(coll);
+    env.wait_coll(coll, 4000000);
+    if (!coll.complete()) return;
+    first = 0;
+    last = 0;
+    foreach (comm.member[r]) begin
+      int e = comm.member[r];
+      if (coll.rung_at[e] > first) first = coll.rung_at[e];
+      if (coll.done_at[e] > last) last = coll.done_at[e];
+    end
+    moved = 2.0 * (comm.count() - 1) / comm.count() * coll.bytes();
+    env.result("bandwidth_cycles", last - first, "cycles");
+    env.result("bus_bandwidth", moved / (last - first), "bytes/cycle/node");
+  endtask
+
+  // Time of a 256-byte all-reduce on 4x4 engines
+  task perf_latency();
+    kz_ar_tb_comm comm;
+    if (!need(16, "latency")) return;
+    comm = env.make_comm(4, 4, 1);
+    env.form(comm);
+    for (int i = 0; i < 3; i++) begin
+      kz_ar_tb_coll coll = env.make_coll(comm, 64, TypeFp32, OpSum, "256 bytes");
+      int unsigned first = 0;
+      int unsigned last = 0;
+      env.post_all(coll);
+      env.wait_coll(coll, CollLimit);
+      if (!coll.complete()) return;
+      foreach (comm.member[r]) begin
+        int e = comm.member[r];
+        if (coll.rung_at[e] > first) first = coll.rung_at[e];
+        if (coll.done_at[e] > last) last = coll.done_at[e];
+      end
+      env.result($sformatf("allreduce_256_bytes_%0d", i), last - first, "cycles");
+    end
+  endtask
+endclass

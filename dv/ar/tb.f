@@ -1,0 +1,7 @@
+-f ${KZ_ROOT}/rtl/kz_ar.f
++incdir+${KZ_ROOT}/dv/ar
+${KZ_ROOT}/dv/ar/kz_ar_ref_pkg.sv
+${KZ_ROOT}/dv/ar/kz_ar_tb_if.sv
+${KZ_ROOT}/dv/ar/kz_ar_tb_node_if.sv
+${KZ_ROOT}/dv/ar/kz_ar_tb_pkg.sv
+${KZ_ROOT}/dv/ar/tb_ar.sv
