@@ -13,8 +13,9 @@ cov_net_tests = $(foreach t,$(filter-out $(COV_NET_SKIP),$(NET_TESTS)),$(if $(fi
 
 # Unit testbenches counted. The allocator's, the input port's and the registers' take by far
 # the longest to build in Verilator (their tasks are copied into every caller), and the network
-# tests run all three units. The link layer's units are counted with the link layer.
-COV_UNITS := $(filter-out allocator input_port regs ll_%,$(UNIT_TESTS))
+# tests run all three units. The link layer's units are counted with the link layer, and
+# the all-reduce engine's are not counted here, because its lines are not the router's.
+COV_UNITS := $(filter-out allocator input_port regs ll_% ar_%,$(UNIT_TESTS))
 
 COV_DATA_full = $(foreach t,$(call cov_net_tests,full),$(NET_DIR)/vl_run_$(t)/coverage.dat) \
   $(foreach t,$(COV_UNITS),$(COV_DIR)/unit_run_$(t)/coverage.dat)
@@ -61,9 +62,10 @@ $(COV_DIR)/%.dat: $$(COV_RESULTS_$$*)
 	@$(VERILATOR_COVERAGE) --write $@ --write-info $(COV_DIR)/$*.info $(COV_DATA_$*) \
 	  > $(COV_DIR)/$*.log 2>&1 || (cat $(COV_DIR)/$*.log; rm -f $@; exit 1)
 
-# Network binaries come first in the list, because their builds are the longest
-COV_NET_BINARIES = $(sort $(foreach t,$(NET_TESTS),$(if $(NET_VL_ROUTER_$(NET_BUILD_$(t))), \
-  $(call net_vl_binary,$(NET_BUILD_$(t))))))
+# Network binaries come first in the list, because their builds are the longest. Builds
+# whose tests coverage skips are not built.
+COV_NET_BINARIES = $(sort $(foreach t,$(filter-out $(COV_NET_SKIP),$(NET_TESTS)), \
+  $(if $(NET_VL_ROUTER_$(NET_BUILD_$(t))),$(call net_vl_binary,$(NET_BUILD_$(t))))))
 
 # Figures, exclusions and the test plan's cover points
 $(BUILD_DIR)/results/coverage.result: $(COV_NET_BINARIES) $(foreach b,$(COV_BUILDS),$(COV_DIR)/$(b).dat) FORCE
