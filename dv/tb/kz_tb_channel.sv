@@ -30,34 +30,21 @@ module kz_tb_channel
   // because its output register was loaded while the link was up.
   localparam int unsigned FallGrace = 3;
 
-  // Credits that reach the sender this early would arrive before its rx_live can rise
-  localparam int unsigned EarlyCredit = KzDefaultCfg.LinkHoldCycles + 2;
-
-  localparam int LaneDepth[NumLanes] = '{
-    KzDefaultCfg.AdaptiveDepth,
-    KzDefaultCfg.EscapeDepth,
-    KzDefaultCfg.ControlDepth
-  };
-
   kz_flit_t    flit_line   [MaxLatency];
   kz_credit_t  credit_line [MaxLatency];
-  int unsigned send_up_cycles = 0;
-  int unsigned send_down_cycles = 0;
-  int unsigned recv_down_cycles = 0;
-  int          balance [NumLanes] = '{0, 0, 0};
-  int unsigned sent = 0;
   logic        carried = 1'b0;
   logic        send_up_q = 1'b0;
   int unsigned fired_id = 0;
   int          pin_beat [NumLanes] = '{0, 0, 0};
 
-  logic       sending;
-  logic       sending_q = 1'b0;
-  kz_flit_t   line_flit;
-  kz_credit_t line_credit;
-  logic       flit_enters;
-  logic       credit_enters;
-  int         beat_now;
+  logic        sending;
+  logic        sending_q = 1'b0;
+  kz_flit_t    line_flit;
+  kz_credit_t  line_credit;
+  logic        flit_enters;
+  logic        credit_enters;
+  int          beat_now;
+  int unsigned send_down_cycles;
 
   // Beat of the flit on the pins within its packet, counted over the flits sent while up
   assign beat_now = flit_i.head ? 0 : pin_beat[int'(flit_i.lane) % NumLanes];
@@ -67,7 +54,6 @@ module kz_tb_channel
       flit_i.valid === 1'b1 && int'(flit_i.lane) == trip_lane_i && beat_now == trip_beat_i;
 
   assign sending = send_up_q;
-  assign flit_enters = carry_i && send_up_i && flit_i.valid === 1'b1;
   assign credit_enters = carry_i && recv_up_i && credit_i.credit != '0;
 
   function automatic int unsigned tap(int unsigned latency);
@@ -80,8 +66,6 @@ module kz_tb_channel
   assign line_credit = carry_i ? credit_line[tap(credit_latency_i)] : '0;
   assign flit_o = stray_flit_i.valid ? stray_flit_i : line_flit;
   assign credit_o = kz_credit_t'(line_credit.credit | stray_credit_i.credit);
-  assign credits_o = balance;
-  assign flits_o = sent;
 
   // Delay lines, emptied whenever the link is down
   always_ff @(posedge clk_i) begin
@@ -122,40 +106,21 @@ module kz_tb_channel
     sending_q <= sending;
   end
 
-  // Pin rules and the credit account of the sender
-  always @(posedge clk_i) begin
-    int unsigned up_now;
-    up_now = send_up_i ? send_up_cycles + 1 : 0;
-    send_up_cycles <= (up_now > 100000) ? 100000 : up_now;
-    send_down_cycles <= send_up_i ? 0 : send_down_cycles + 1;
-    recv_down_cycles <= recv_up_i ? 0 : recv_down_cycles + 1;
-
-    if (flit_i.valid === 1'b1 && !send_up_i && send_down_cycles > FallGrace)
-      kz_tb_pkg::link_error(SendNode, SendPort, "flit sent while link_up is low");
-    if (credit_i.credit != '0 && !recv_up_i && recv_down_cycles > FallGrace)
-      kz_tb_pkg::link_error(SendNode, SendPort, "credit returned while link_up is low at the receiver");
-    if (line_credit.credit != '0 && up_now <= EarlyCredit)
-      kz_tb_pkg::link_error(SendNode, SendPort,
-                            $sformatf("credit reached the sender %0d cycles after its link_up rose",
-                                      up_now));
-
-    if (!carry_i) begin
-      balance <= '{0, 0, 0};
-    end else begin
-      for (int lane = 0; lane < NumLanes; lane++) begin
-        int next;
-        next = balance[lane] + int'(line_credit.credit[lane]);
-        if (flit_enters && int'(flit_i.lane) == lane) next--;
-        if (next < 0)
-          kz_tb_pkg::link_error(SendNode, SendPort,
-                                $sformatf("flit sent on lane %0d without a credit", lane));
-        if (next > LaneDepth[lane])
-          kz_tb_pkg::link_error(SendNode, SendPort,
-                                $sformatf("lane %0d holds %0d credits for %0d slots", lane, next,
-                                          LaneDepth[lane]));
-        balance[lane] <= next;
-      end
-    end
-    if (flit_enters) sent <= sent + 1;
-  end
+  kz_tb_credit_check #(
+    .SendNode (SendNode),
+    .SendPort (SendPort),
+    .FallGrace(FallGrace)
+  ) u_check (
+    .clk_i             (clk_i),
+    .carry_i           (carry_i),
+    .send_up_i         (send_up_i),
+    .recv_up_i         (recv_up_i),
+    .flit_i            (flit_i),
+    .returned_credit_i (credit_i),
+    .credit_i          (line_credit),
+    .flit_enters_o     (flit_enters),
+    .send_down_cycles_o(send_down_cycles),
+    .credits_o         (credits_o),
+    .flits_o           (flits_o)
+  );
 endmodule

@@ -173,8 +173,8 @@ module kz_tb_link_layer
   );
 endmodule
 
-// One direction seen from the two routers' pins: the hop monitor, the pin rules and the
-// sender's credit account, as kz_tb_channel keeps them for the link model
+// One direction seen from the two routers' pins: the hop monitor, and the pin rules and
+// credit account that kz_tb_channel keeps for the link model
 module kz_tb_link_layer_channel
   import kz_pkg::*;
 #(
@@ -195,25 +195,13 @@ module kz_tb_link_layer_channel
   output int unsigned flits_o
 );
   localparam int unsigned FallGrace = 3;
-  localparam int unsigned EarlyCredit = KzDefaultCfg.LinkHoldCycles + 2;
   localparam int unsigned ListenRun = KzDefaultCfg.LinkHoldCycles + 2;
 
   // Both ends must drop within 64 cycles even when the whole cable dies
   localparam int unsigned MaxFallSkew = 64;
 
-  localparam int LaneDepth[NumLanes] = '{
-    KzDefaultCfg.AdaptiveDepth,
-    KzDefaultCfg.EscapeDepth,
-    KzDefaultCfg.ControlDepth
-  };
-
-  int unsigned send_up_cycles = 0;
   int unsigned recv_up_cycles = 0;
-  int unsigned send_down_cycles = 0;
-  int unsigned recv_down_cycles = 0;
   int unsigned apart_cycles = 0;
-  int          balance [NumLanes] = '{0, 0, 0};
-  int unsigned sent = 0;
   logic        send_up_q = 1'b0;
   logic        recv_up_q = 1'b0;
   logic        sending_q = 1'b0;
@@ -221,13 +209,11 @@ module kz_tb_link_layer_channel
   int unsigned enter_cycles[$];
   int unsigned cycle = 0;
 
-  logic sending;
-  logic flit_enters;
+  logic        sending;
+  logic        flit_enters;
+  int unsigned send_down_cycles;
 
   assign sending = send_up_q;
-  assign flit_enters = send_up_i === 1'b1 && sent_flit_i.valid === 1'b1;
-  assign credits_o = balance;
-  assign flits_o = sent;
 
   // Hop monitor. The link layers pass a flit at the receiver up to the cycle in which its
   // link_up falls, so the flits still held are lost only once both ends are down.
@@ -271,49 +257,30 @@ module kz_tb_link_layer_channel
       apart_cycles <= 0;
     end
 
+    recv_up_cycles <= recv_up_i === 1'b1 ? (recv_up_cycles < 100000 ? recv_up_cycles + 1 : recv_up_cycles) : 0;
     live_q <= live;
     send_up_q <= send_up_i === 1'b1;
     recv_up_q <= recv_up_i === 1'b1;
     sending_q <= sending;
   end
 
-  // Pin rules and the credit account of the sender
-  always @(posedge clk_i) begin
-    int unsigned up_now;
-    up_now = send_up_i === 1'b1 ? send_up_cycles + 1 : 0;
-    send_up_cycles <= (up_now > 100000) ? 100000 : up_now;
-    send_down_cycles <= send_up_i === 1'b1 ? 0 : send_down_cycles + 1;
-    recv_up_cycles <= recv_up_i === 1'b1 ? (recv_up_cycles < 100000 ? recv_up_cycles + 1 : recv_up_cycles) : 0;
-    recv_down_cycles <= recv_up_i === 1'b1 ? 0 : recv_down_cycles + 1;
-
-    if (sent_flit_i.valid === 1'b1 && send_up_i !== 1'b1 && send_down_cycles > FallGrace)
-      kz_tb_pkg::link_error(SendNode, SendPort, "flit sent while link_up is low");
-    if (returned_credit_i.credit != '0 && recv_up_i !== 1'b1 && recv_down_cycles > FallGrace)
-      kz_tb_pkg::link_error(SendNode, SendPort, "credit returned while link_up is low at the receiver");
-    if (credit_i.credit != '0 && send_up_i !== 1'b1 && !send_up_q)
-      kz_tb_pkg::link_error(SendNode, SendPort, "credit passed to the sender while its link_up is low");
-    else if (credit_i.credit != '0 && send_up_i === 1'b1 && up_now <= EarlyCredit)
-      kz_tb_pkg::link_error(SendNode, SendPort,
-                            $sformatf("credit reached the sender %0d cycles after its link_up rose",
-                                      up_now));
-
-    if (send_up_i !== 1'b1) begin
-      balance <= '{0, 0, 0};
-    end else begin
-      for (int lane = 0; lane < NumLanes; lane++) begin
-        int next;
-        next = balance[lane] + int'(credit_i.credit[lane]);
-        if (flit_enters && int'(sent_flit_i.lane) == lane) next--;
-        if (next < 0)
-          kz_tb_pkg::link_error(SendNode, SendPort,
-                                $sformatf("flit sent on lane %0d without a credit", lane));
-        if (next > LaneDepth[lane])
-          kz_tb_pkg::link_error(SendNode, SendPort,
-                                $sformatf("lane %0d holds %0d credits for %0d slots", lane, next,
-                                          LaneDepth[lane]));
-        balance[lane] <= next;
-      end
-    end
-    if (flit_enters) sent <= sent + 1;
-  end
+  // The sender's credit account runs while its own link_up is high
+  kz_tb_credit_check #(
+    .SendNode      (SendNode),
+    .SendPort      (SendPort),
+    .FallGrace     (FallGrace),
+    .LowCreditCheck(1'b1)
+  ) u_check (
+    .clk_i             (clk_i),
+    .carry_i           (send_up_i),
+    .send_up_i         (send_up_i),
+    .recv_up_i         (recv_up_i),
+    .flit_i            (sent_flit_i),
+    .returned_credit_i (returned_credit_i),
+    .credit_i          (credit_i),
+    .flit_enters_o     (flit_enters),
+    .send_down_cycles_o(send_down_cycles),
+    .credits_o         (credits_o),
+    .flits_o           (flits_o)
+  );
 endmodule

@@ -3,6 +3,7 @@
 ${KZ_ROOT}/dv/tb/kz_tb_node_if.sv
 ${KZ_ROOT}/dv/tb/kz_tb_net_if.sv
 ${KZ_ROOT}/dv/tb/kz_tb_pkg.sv
+${KZ_ROOT}/dv/tb/kz_tb_credit_check.sv
 ${KZ_ROOT}/dv/tb/kz_tb_channel.sv
 ${KZ_ROOT}/dv/tb/kz_tb_link.sv
 ${KZ_ROOT}/dv/tb/kz_tb_router.sv
