@@ -25,18 +25,44 @@ module kz_link_tb_phy
   logic seq_known = 1'b0;
   logic flagged_q = 1'b0;
 
-  initial
+  // Every instance of a module starts from the same random seed, so the PHYs of a network
+  // would corrupt the same cycles. Each model draws from its own generator instead, seeded
+  // from the run's seed and its instance path.
+  longint unsigned stream = 0;
+
+  initial begin
+    string           path;
+    longint unsigned hash;
+    path = $sformatf("%m");
+    hash = 64'hCBF29CE484222325;
+    foreach (path[i]) hash = (hash ^ longint'(path[i])) * 64'h100000001B3;
+    stream = hash ^ {32'h0, $urandom};
     for (int i = 0; i < MaxLatency; i++) begin
       line[i] = '0;
       ok_line[i] = '0;
     end
+  end
+
+  // SplitMix64
+  function automatic longint unsigned draw();
+    longint unsigned mixed;
+    stream += 64'h9E3779B97F4A7C15;
+    mixed = stream;
+    mixed = (mixed ^ (mixed >> 30)) * 64'hBF58476D1CE4E5B9;
+    mixed = (mixed ^ (mixed >> 27)) * 64'h94D049BB133111EB;
+    return mixed ^ (mixed >> 31);
+  endfunction
+
+  function automatic int unsigned draw_below(int unsigned limit);
+    return int'(draw() % longint'(limit));
+  endfunction
 
   function automatic chunk_t random_chunk();
-    return chunk_t'({$urandom, $urandom});
+    return chunk_t'(draw());
   endfunction
 
   function automatic chunk_t one_bit();
-    return chunk_t'(1) << $urandom_range(0, ChunkWidth - 1);
+    return chunk_t'(1) << draw_below(ChunkWidth);
   endfunction
 
   always @(posedge clk_i) begin
@@ -140,7 +166,7 @@ module kz_link_tb_phy
           for (int i = 0; i < NumPhyLanes; i++) word[i].data ^= one_bit();
           ctl.corrupted_sets++;
         end else begin
-          lane = $urandom_range(0, NumPhyLanes - 1);
+          lane = draw_below(NumPhyLanes);
           word[lane].data ^= one_bit();
           touched = 1'b1;
         end
@@ -148,14 +174,14 @@ module kz_link_tb_phy
     end
 
     // Random errors per link flit and per chunk
-    if (good_flit && ctl.flit_error_ppm > 0 && $urandom_range(0, 999999) < ctl.flit_error_ppm) begin
-      lane = $urandom_range(0, NumPhyLanes - 1);
+    if (good_flit && ctl.flit_error_ppm > 0 && draw_below(1000000) < ctl.flit_error_ppm) begin
+      lane = draw_below(NumPhyLanes);
       word[lane].data ^= one_bit();
       touched = 1'b1;
     end
     if (ctl.chunk_error_ppm > 0)
       for (int i = 0; i < NumPhyLanes; i++)
-        if (tx_i[i].valid === 1'b1 && $urandom_range(0, 999999) < ctl.chunk_error_ppm) begin
+        if (tx_i[i].valid === 1'b1 && draw_below(1000000) < ctl.chunk_error_ppm) begin
           word[i].data ^= one_bit();
           ctl.corrupted_chunks++;
           touched = 1'b1;
