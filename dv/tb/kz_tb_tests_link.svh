@@ -27,8 +27,8 @@ class kz_tb_tests_link extends kz_tb_tests_long;
   endfunction
 
   static function bit has(string name);
-    return name inside {"link_uniform", "link_latency", "link_lane_death", "link_bit_errors",
-                        "link_cable_death", "link_direction_death", "link_reset"};
+    return name inside {"link_uniform", "link_latency", "link_lane_death", "link_lane_silent",
+                        "link_bit_errors", "link_cable_death", "link_direction_death", "link_reset"};
   endfunction
 
   task run_link(string name);
@@ -37,6 +37,7 @@ class kz_tb_tests_link extends kz_tb_tests_long;
       "link_uniform": link_uniform();
       "link_latency": link_latency();
       "link_lane_death": link_lane_death();
+      "link_lane_silent": link_lane_silent();
       "link_bit_errors": link_bit_errors();
       "link_cable_death": link_fault("cable");
       "link_direction_death": link_fault("direction");
@@ -329,9 +330,93 @@ class kz_tb_tests_link extends kz_tb_tests_long;
                                     kz_tb_pkg::link_falls[sender], kz_tb_pkg::link_falls[receiver]));
   endtask
 
-  // Random bit errors on every direction under traffic: replays hide every one of them.
-  // The errors are drawn here and not by the PHY models, because every instance of a module
-  // starts from the same random seed, and the PHYs would all corrupt in the same cycles.
+  // One lane of a busy direction dies silently under traffic, with garbage on it and valid and
+  // lane_ok high. The receiver finds it by its error rate and retrains at the narrower width,
+  // and the routers see nothing of it.
+  task link_lane_silent();
+    int unsigned limit = plusarg("limit", 4000);
+    int unsigned gap = plusarg("gap", 600);
+    int sender, receiver, lane;
+    bit [3:0] good = 4'hF;
+    bit [31:0] sender_status, receiver_status;
+    int unsigned death_cycle, resume, waited = 0;
+    int unsigned changes_sender, changes_receiver, retrain_error, retrain_partner, crc_errors;
+    int live_ends = 0;
+    start_epoch();
+    traffic(plusarg("load", 300), 90, 10);
+    busiest_end(plusarg("warmup", 500), sender);
+    receiver = far_end(sender);
+    kz_tb_pkg::link_watch_end = sender;
+    lane = $urandom_range(3);
+    $display("silent lane death: lane %0d of the direction from %s to %s, the busiest over the warmup",
+             lane, end_text(sender), end_text(receiver));
+
+    death_cycle = env.net.cycle;
+    kz_tb_pkg::phy_vif[sender].lane_mode[lane] = kz_link_tb_defs_pkg::LaneSilent;
+    good[lane] = 1'b0;
+
+    // Until both ends are Active on the lanes left
+    do begin
+      env.wait_cycles(16);
+      waited += 16;
+      link_status(sender, sender_status);
+      link_status(receiver, receiver_status);
+    end while (waited < limit && !(sender_status[2:0] == 3'd3 && receiver_status[2:0] == 3'd3 &&
+                                 sender_status[11:8] == lanes_of(good)));
+    env.wait_cycles(gap);
+    link_status(sender, sender_status);
+    link_status(receiver, receiver_status);
+    link_counter(sender, CntWidthChanges, changes_sender);
+    link_counter(receiver, CntWidthChanges, changes_receiver);
+    link_counter(receiver, CntRetrainError, retrain_error);
+    link_counter(sender, CntRetrainPartner, retrain_partner);
+    link_counter(receiver, CntCrcErrors, crc_errors);
+    resume = resume_after(death_cycle);
+    $display("RESULT link_lane_silent lane %0d died at cycle %0d, traffic at %0s on lanes %04b after %0d cycles (limit %0d), STATUS %08h and %08h, WIDTH_CHANGES %0d and %0d, RETRAIN_ERROR %0d at the receiver, RETRAIN_PARTNER %0d at the sender, CRC_ERRORS %0d at the receiver",
+             lane, death_cycle, width_text(sender_status[5:4]), sender_status[11:8], resume,
+             ResumeLimit, sender_status, receiver_status, changes_sender, changes_receiver,
+             retrain_error, retrain_partner, crc_errors);
+    if (sender_status[5:4] != width_of(good) || sender_status[11:8] != lanes_of(good) ||
+        receiver_status[7:6] != width_of(good) || receiver_status[15:12] != lanes_of(good))
+      kz_tb_pkg::tb_error($sformatf("link_lane_silent: STATUS %08h at the sender and %08h at the receiver, expected %0s on lanes %04b",
+                                    sender_status, receiver_status, width_text(width_of(good)),
+                                    lanes_of(good)));
+    if (sender_status[7:6] != 2'd3 || receiver_status[5:4] != 2'd3)
+      kz_tb_pkg::tb_error($sformatf("link_lane_silent: the reverse direction left x4, STATUS %08h and %08h",
+                                    sender_status, receiver_status));
+    if (changes_sender != 1 || changes_receiver != 1)
+      kz_tb_pkg::tb_error($sformatf("link_lane_silent: WIDTH_CHANGES %0d at the sender and %0d at the receiver, expected 1",
+                                    changes_sender, changes_receiver));
+    if (retrain_error != 1 || retrain_partner != 1)
+      kz_tb_pkg::tb_error($sformatf("link_lane_silent: RETRAIN_ERROR %0d at the receiver and RETRAIN_PARTNER %0d at the sender, expected 1 each",
+                                    retrain_error, retrain_partner));
+    if (resume == 0 || resume > ResumeLimit)
+      kz_tb_pkg::tb_error($sformatf("link_lane_silent: traffic came back %0d cycles after the lane died, limit %0d",
+                                    resume, ResumeLimit));
+
+    kz_tb_pkg::link_watch_end = -1;
+    finish_epoch(20000, 0);
+    report_link_counters("link_lane_silent");
+    $display("RESULT link_lane_silent delivered %0d lost %0d truncated %0d drained %0d reports %0d link_up_falls %0d",
+             scoreboard.delivered, scoreboard.lost, scoreboard.truncations, scoreboard.drains,
+             scoreboard.reports, falls_total());
+
+    // The bring-up gives one link-up report per live link end, and nothing after it may report
+    foreach (links.apb[link_end])
+      if (env.topo.link_ok(links.node_of_end[link_end], links.port_of_end[link_end])) live_ends++;
+    if (scoreboard.truncations != 0 || scoreboard.drains != 0 || scoreboard.reports != live_ends ||
+        reports_of(links.node_of_end[sender], links.port_of_end[sender], kz_pkg::ReportLinkDown, 0) != 0)
+      kz_tb_pkg::tb_error($sformatf("link_lane_silent: %0d packets truncated, %0d drained, %0d fault reports for %0d live link ends",
+                                    scoreboard.truncations, scoreboard.drains, scoreboard.reports,
+                                    live_ends));
+    if (falls_total() != 0)
+      kz_tb_pkg::tb_error($sformatf("link_lane_silent: link_up fell %0d times, %0d at the sender and %0d at the receiver",
+                                    falls_total(), kz_tb_pkg::link_falls[sender],
+                                    kz_tb_pkg::link_falls[receiver]));
+  endtask
+
+  // Random bit errors on every direction under traffic: replays hide every one of them. Each
+  // PHY model draws the errors of its direction from its own random stream.
   task link_bit_errors();
     int unsigned ppm = plusarg("flit_error_ppm", 1000);
     int unsigned cycles = plusarg("cycles", 3000);
@@ -340,12 +425,9 @@ class kz_tb_tests_link extends kz_tb_tests_long;
     int unsigned corrupted = 0;
     start_epoch();
     traffic(plusarg("load", 300), 90, 10);
-    foreach (links.apb[link_end]) kz_tb_pkg::phy_vif[link_end].corrupt_match = kz_link_tb_defs_pkg::MatchAnyFlit;
-    repeat (cycles) begin
-      env.wait_cycles(1);
-      foreach (links.apb[link_end])
-        if ($urandom_range(999999) < ppm) kz_tb_pkg::phy_vif[link_end].corrupt_left++;
-    end
+    foreach (links.apb[link_end]) kz_tb_pkg::phy_vif[link_end].flit_error_ppm = ppm;
+    env.wait_cycles(cycles);
+    foreach (links.apb[link_end]) kz_tb_pkg::phy_vif[link_end].flit_error_ppm = 0;
     env.wait_cycles(100);
     finish_epoch(20000, 0);
     foreach (links.apb[link_end]) corrupted += kz_tb_pkg::phy_vif[link_end].corrupted_flits;
