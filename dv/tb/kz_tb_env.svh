@@ -244,7 +244,13 @@ class kz_tb_env;
   endfunction
 
   function kz_tb_packet send(int src_index, int dest, int length);
-    kz_tb_packet packet = scoreboard.create(topo.nodes[src_index], dest, length, cycle);
+    kz_tb_packet packet;
+`ifdef KZ_TB_AR
+    // Bit 48 of a head, the lowest bit of the id, is the engine's collective bit, which a host
+    // packet must keep clear. Host packets take the even ids.
+    if (scoreboard.next_id % 2 == 1) scoreboard.next_id++;
+`endif
+    packet = scoreboard.create(topo.nodes[src_index], dest, length, cycle);
     ingress[src_index].queue.push_back(packet);
     return packet;
   endfunction

@@ -121,7 +121,8 @@ NET_TESTS_LONG := uniform_3d_long uniform_3d_fault recovery_3d latency_3d reset_
 $(eval $(call net_test,link_lane_death,link2d,120,+test=link_lane_death))
 $(eval $(call net_test,link_bit_errors,link2d,121,+test=link_bit_errors +cycles=2000))
 $(eval $(call net_test,link_cable_death,link2d,122,+test=link_cable_death +cycles=3000))
-NET_TESTS_LINK := link_lane_death link_bit_errors link_cable_death
+$(eval $(call net_test,link_lane_silent,link2d,129,+test=link_lane_silent +load=300))
+NET_TESTS_LINK := link_lane_death link_bit_errors link_cable_death link_lane_silent
 NET_TESTS += $(NET_TESTS_LINK)
 
 $(eval $(call net_test,link_lane_death_3d,link3d,123,+test=link_lane_death +warmup=1000))
@@ -301,3 +302,6 @@ $(foreach t,$(NET_TESTS) $(NET_TESTS_LONG),$(if $(NET_TB_F_$(NET_BUILD_$(t))),$(
 $(foreach r,$(NET_PERF_RUNS),$(if $(NET_TB_F_$(call net_perf_build,$(r))),$(NET_PERF)/$(r).done)): $(NET_LL_F)
 $(NET_DIR)/vl_link2d/Vtb_network $(NET_DIR)/vl_link3d/Vtb_network: $(NET_LL_F) $(NET_VL_LINK_LIB) \
   $(wildcard $(KZ_ROOT)/dv/link/*.sv)
+
+# The network with an all-reduce engine at every node
+include $(KZ_ROOT)/dv/tb/tb_ar.mk

@@ -15,6 +15,11 @@
 `define KZ_TB_ROUTER kz_tb_router
 `endif
 
+// The all-reduce engine of each node, a prebuilt library in the Verilator build
+`ifndef KZ_TB_AR_ENGINE
+`define KZ_TB_AR_ENGINE kz_tb_ar_engine
+`endif
+
 module tb_network;
   import kz_pkg::*;
 
@@ -44,6 +49,12 @@ module tb_network;
 
   initial net_if.cycle = 0;
   always @(posedge clk) net_if.cycle <= net_if.cycle + 1;
+
+`ifdef KZ_TB_AR
+  kz_ar_tb_if ar_tb_if (.clk_i(clk));
+
+  always @(posedge clk) ar_tb_if.cycle <= ar_tb_if.cycle + 1;
+`endif
 
   // Link ends, index * 6 + port - 1
   kz_flit_t   end_flit_out  [Ends];
@@ -79,6 +90,57 @@ module tb_network;
       assign net_if.link_up[n*NumNetPorts+p] = end_link_up[n*NumNetPorts+p];
     end
 
+`ifdef KZ_TB_AR
+    // The engine sits between the host agents and the router's local port, and shares the
+    // router's reset, so a node that dies takes its engine along. Its reset falls just after
+    // time zero, because the engine's assertions check its RAM controls from the first edge
+    // on and the routers' reset has no falling edge.
+    kz_ar_tb_node_if  ar_if (.clk_i(clk));
+    kz_axis_in_req_t  local_in_req;
+    kz_axis_rsp_t     local_in_rsp;
+    kz_axis_out_req_t local_out_req;
+    kz_axis_rsp_t     local_out_rsp;
+    logic             power_on = 1'b1;
+
+    initial #0.5 power_on = 1'b0;
+    assign ar_if.rst_n = power_on || node_if.rst_n;
+
+    `KZ_TB_AR_ENGINE u_engine (
+      .clk_i         (clk),
+      .rst_ni        (ar_if.rst_n),
+      .host_in_req_i (node_if.ingress_req),
+      .host_in_rsp_o (node_if.ingress_rsp),
+      .host_out_req_o(node_if.egress_req),
+      .host_out_rsp_i(node_if.egress_rsp),
+      .rtr_in_req_o  (ar_if.rtr_in_req),
+      .rtr_in_rsp_i  (ar_if.rtr_in_rsp),
+      .rtr_out_req_i (ar_if.rtr_out_req),
+      .rtr_out_rsp_o (ar_if.rtr_out_rsp),
+      .axi_req_o     (ar_if.axi_req),
+      .axi_rsp_i     (ar_if.axi_rsp),
+      .apb_req_i     (ar_if.apb_req),
+      .apb_rsp_o     (ar_if.apb_rsp),
+      .irq_o         (ar_if.irq)
+    );
+
+    kz_tb_ar_tunnel #(
+      .Index(n)
+    ) u_tunnel (
+      .clk_i        (clk),
+      .rst_ni       (ar_if.rst_n),
+      .eng_in_req_i (ar_if.rtr_in_req),
+      .eng_in_rsp_o (ar_if.rtr_in_rsp),
+      .eng_out_req_o(ar_if.rtr_out_req),
+      .eng_out_rsp_i(ar_if.rtr_out_rsp),
+      .rtr_in_req_o (local_in_req),
+      .rtr_in_rsp_i (local_in_rsp),
+      .rtr_out_req_i(local_out_req),
+      .rtr_out_rsp_o(local_out_rsp)
+    );
+
+    initial kz_tb_ar_pkg::ar_vif[n] = ar_if;
+`endif
+
 `ifdef KZ_TB_GATE_NODE
     // One node runs the synthesized netlist
     kz_gate_node #(.Netlist(n == `KZ_TB_GATE_NODE)) u_router (
@@ -93,10 +155,17 @@ module tb_network;
       .net_credit_i (credit_in),
       .net_link_up_i(link_up),
       .net_ready_o  (ready),
+`ifdef KZ_TB_AR
+      .ingress_req_i(local_in_req),
+      .ingress_rsp_o(local_in_rsp),
+      .egress_req_o (local_out_req),
+      .egress_rsp_i (local_out_rsp),
+`else
       .ingress_req_i(node_if.ingress_req),
       .ingress_rsp_o(node_if.ingress_rsp),
       .egress_req_o (node_if.egress_req),
       .egress_rsp_i (node_if.egress_rsp),
+`endif
       .apb_req_i    (node_if.apb_req),
       .apb_rsp_o    (node_if.apb_rsp),
       .irq_o        (node_if.irq)
@@ -226,9 +295,13 @@ module tb_network;
   end
 
   function automatic void finish_test();
+    int unsigned errors = kz_tb_pkg::error_count;
+`ifdef KZ_TB_AR
+    errors += kz_ar_tb_pkg::error_count;
+`endif
     if (kz_tb_pkg::scoreboard != null) kz_tb_pkg::scoreboard.summary();
-    if (kz_tb_pkg::error_count == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", kz_tb_pkg::error_count);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
     $finish;
   endfunction
 
@@ -248,6 +321,10 @@ module tb_network;
 `ifdef KZ_TB_LINK_LAYER
     kz_tb_link_pkg::kz_tb_tests_link link_tests;
 `endif
+`ifdef KZ_TB_AR
+    kz_tb_ar_pkg::kz_tb_tests_ar ar_tests;
+    kz_ar_tb_pkg::tb_vif = ar_tb_if;
+`endif
 
     kz_tb_pkg::net_vif = net_if;
     void'($value$plusargs("test=%s", test_name));
@@ -263,6 +340,12 @@ module tb_network;
     $display("test %s on a %0dx%0dx%0d network, detour table %0d, control relay %0d", test_name,
              RadixX, RadixY, RadixZ, KzDefaultCfg.DetourTable, KzDefaultCfg.ControlRelay);
     // The fault tests are built only when run, so the other tests keep their random streams
+`ifdef KZ_TB_AR
+    if (kz_tb_ar_pkg::kz_tb_tests_ar::has(test_name)) begin
+      ar_tests = new(env);
+      ar_tests.run_ar(test_name);
+    end else
+`endif
 `ifdef KZ_TB_LINK_LAYER
     if (kz_tb_link_pkg::kz_tb_tests_link::has(test_name)) begin
       link_tests = new(env);
