@@ -393,9 +393,12 @@ above the count. An ack is sent when the count or bitmap has changed and
 last packet is stored, and when a phase opens with early packets already held,
 so that a waiting sender resumes without its timer.
 
-Acks, waits, probes, answers and aborts leave through a control queue of four.
-A one-shot ack or wait that finds it full is dropped, and the open stream's ack
-stays pending until it can go. Producing a control packet never stalls egress.
+Acks, waits, probes, answers and aborts leave through a control queue of four,
+whose last entry is kept for the engine's own aborts. A one-shot packet of the
+receiver (a whole-phase ack, a wait, an answer or an abort answer) that finds
+the receiver's control register still full is dropped, while the open stream's
+ack and a due probe stay pending until they can go. Producing a control packet
+never stalls egress.
 
 Classification of data packets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -433,7 +436,9 @@ packet by its collective number and phase. The first rule that applies decides.
      - dropped and counted (``CNT_STALE``)
 
 An idle live engine whose next collective number is m treats coll m as wait,
-and coll m - 1 and m - 2 as finished. Early packets have sequence numbers below
+and coll m - 1 and m - 2 as finished once it has completed them. After a reset
+or a ``COLL_START`` write no collective counts as finished, so such packets are
+counted stale until the next collective completes. Early packets have sequence numbers below
 16, because no ack of their phase has been sent. An early packet is kept only
 while the early packets held, plus one, plus the slots the open stream can still
 claim (the highest count advertised, plus 16, minus the packets combined) is at
@@ -506,7 +511,9 @@ packet) sends an abort packet (c, cause, origin = itself) to each distinct ring
 neighbour (``CNT_ABORT_SENT``). Every engine relays the first abort packet it
 gets for a collective number once, in the same way and with the same fields
 (``CNT_ABORT_RELAYED``), so an abort floods the communicator within a few
-hundred cycles. An abort for c ends collective c or any later one that is running
+hundred cycles. A relay that finds fewer than two free entries in the engine's
+abort queue is skipped and not remembered, so a later copy of the same abort is
+relayed. An abort for c ends collective c or any later one that is running
 or queued, and halts the engine. A member that has already completed c keeps
 that success record and halts too. Earlier collectives finish normally.
 
@@ -545,7 +552,7 @@ The engine reads and writes one piece per burst: INCR, ID 0, 32-byte beats
 4 KiB boundary. Write strobes cover the bytes of the piece only, so a short last
 piece leaves the rest of its last beat untouched. Up to 32 reads and 16 writes
 are outstanding. Reads of a piece that has a write outstanding wait for that
-write's response. Any response other than OKAY ends the collective with cause
+write's response. A SLVERR or DECERR response ends the collective with cause
 ``MEMORY`` and counts in ``CNT_MEM_ERROR``, and every transaction already issued
 still completes before the completion record is written.
 
@@ -672,7 +679,7 @@ also clears ``ERR_INFO.valid`` and the memory of relayed aborts.
 n   Counter                 Counts
 ==  ======================  ==================================================
 0   ``CNT_DATA_SENT``       data packets sent, retransmissions included
-1   ``CNT_DATA_RECV``       data packets stored
+1   ``CNT_DATA_RECV``       data packets received, of any outcome
 2   ``CNT_CTRL_SENT``       one-flit packets sent
 3   ``CNT_CTRL_RECV``       one-flit packets received
 4   ``CNT_RETRANSMIT``      data packets sent again
@@ -680,8 +687,8 @@ n   Counter                 Counts
 6   ``CNT_WAIT_RECV``       waits received
 7   ``CNT_PROBE_SENT``      probes sent
 8   ``CNT_PROBE_RECV``      probes received
-9   ``CNT_ABORT_SENT``      abort packets sent for an own error or as answers
-10  ``CNT_ABORT_RELAYED``   abort packets relayed
+9   ``CNT_ABORT_SENT``      abort packets sent, relays and answers included
+10  ``CNT_ABORT_RELAYED``   collective numbers whose abort was relayed
 11  ``CNT_DUPLICATE``       duplicate data packets
 12  ``CNT_EARLY_KEPT``      early data packets kept
 13  ``CNT_EARLY_DROPPED``   early data packets dropped with a wait
@@ -698,7 +705,8 @@ Reset
 
 A reset of the engine alone clears every queue, buffer, record and counter and
 leaves it disabled. While it is in reset every TREADY it drives is low and every
-TVALID is low, the memory master issues nothing, and APB reads return 0. An APB
+TVALID is low, the memory master issues nothing, and PREADY is low, so no APB
+access completes. An APB
 access in the first cycle after reset is served normally. A packet that was
 crossing into the router when the reset came is left open at the router, which
 closes it with a poisoned tail when the next first beat arrives (Kolwezi-RTR
@@ -719,11 +727,14 @@ Coinciding events
    * - The last write response of a phase and an abort packet
      - the abort ends the collective, which does not complete
    * - A doorbell and an error that halts the engine
-     - the doorbell is refused with PSLVERR
+     - the doorbell is taken, because the halt shows a cycle later, and its
+       descriptor is flushed with status ``FLUSHED``
    * - A firmware abort and the completion of the running collective
      - the collective completes, and the abort then flushes the queue and halts
    * - Halt clear and an abort packet
-     - the engine halts again, because the abort is handled after the clear
+     - an abort that reaches the scheduler after the clear halts the engine
+       again. One that reaches it in the same cycle as the clear is relayed
+       but does not halt the engine (a known weakness)
    * - Two abort packets for different collective numbers
      - both end what they cover, and each is relayed once
    * - A read of ``COMPL`` and a new record
