@@ -402,3 +402,122 @@ further fault after the review, listed as L6.
        no ack outside [tx_ack, tx_next] arrives.
      - Replay model (``make model``, found there); link test
        ``link_ack_beyond_send``
+
+All-reduce engine
+-----------------
+
+The all-reduce engine's plan was reviewed before design work by reviewers who
+had only the requirements and the plan. Rows A1 to A7 keep the cases found. The
+engine tests named in them belong to the engine testbench (see Kolwezi-RTR
+all-reduce engine verification).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 6 40 30 20
+
+   * - #
+     - Sev.
+     - Failing case
+     - Fix
+     - Covered by
+   * - A1
+     - High
+     - Collectives C1, C2 and C3 use tags 5, 9 and 5. A C1 packet is ejected for
+       reinjection during an epoch change and held in the host's store. Its
+       retransmission gets through, and C1 and C2 finish. The host reinjects the
+       old packet during C3, and the successor takes it as C3's sequence number
+       3, writes and forwards C1's bits, and drops the real one as a duplicate.
+       The nodes of that ring end with different results and no error.
+     - Every engine packet carries a 16-bit collective number that the engine
+       counts from a value firmware writes, and classification uses it. Engine
+       packets ejected for reinjection are dropped at egress and counted, and
+       retransmission replaces them, so no engine packet outlives the router's
+       time in the network.
+     - Engine tests ``ar_stale`` (packets of an older collective delivered
+       late are dropped and counted, results exact) and ``ar_ejected``
+       (ejected engine packets dropped at the port, counted and sent again);
+       network test ``ar_epoch`` (engine packets ejected during an epoch
+       change, each matched by ``CNT_EJECTED``, results exact)
+   * - A2
+     - High
+     - A live partner is taken for dead. A node's X successor rings its doorbell
+       a retry limit times the retransmit time late, drops the node's packets
+       without an answer, and the node fails. With one slow X ring, a node
+       reaches reduce-scatter along Z while its Z successor is still in
+       reduce-scatter along X, and its packets are dropped as of a later phase
+       for tens of thousands of cycles. Rings of different dimensions are
+       disjoint, so partners are not within one phase of each other.
+     - A live engine that cannot take a packet answers with a wait. The retry
+       limit counts only expiries with no reply of any kind. A receive timeout
+       sends a probe that any live engine answers, and only unanswered probes
+       fail. Opening a phase acknowledges held early packets at once, so the
+       sender resumes without its timer.
+     - Engine tests ``ar_late_doorbell``, ``ar_partner_behind`` and
+       ``ar_late_wait``; network tests ``ar_link_fault`` and
+       ``ar_link_fault_early`` (a link failing under a collective, which
+       completes without error). The 1 MiB run on 4 x 4 x 4 with one failed
+       link has not been run
+   * - A3
+     - High
+     - A node dies in the all-gather along X after its all-gather along Y was
+       acknowledged. The 60 nodes outside its X ring finish and start the next
+       queued collective, and its three ring partners fail. The members then
+       disagree and time out against each other, so the target that every
+       survivor ends with an error fails by construction.
+     - An engine that ends a collective with an error sends a one-flit abort to
+       each ring neighbour, and every engine relays the first abort of a
+       collective once, so it floods the communicator. An abort for c ends c or
+       any later collective, flushes the queue and halts the engine until
+       firmware clears it. A member that had completed c keeps its success and
+       halts too.
+     - Engine tests ``ar_err_retry``, ``ar_err_probe``,
+       ``ar_err_flood_halt`` and ``ar_reset_one``; network test
+       ``ar_node_death`` on 4 x 4 x 1 (every survivor halted with the same
+       collective number within the bound, and the next collective on the 15
+       live nodes completed). The 4 x 4 x 4 version has not been run
+   * - A4
+     - High
+     - A 1 x 4 x 4 communicator with source and destination apart. X is skipped,
+       so the reduce-scatter along Y reads its operands from the unwritten
+       destination, and every node completes with a sum of garbage. With
+       1 x 1 x 1 the destination is never written.
+     - The first reduce-scatter that runs reads the source. When every ring is
+       of one the engine copies the source to the destination, or does nothing
+       in place.
+     - Engine tests ``ar_ring_1``, ``ar_shape_1x4x4``, ``ar_shape_4x1x4``,
+       ``ar_shape_4x4x1``, ``ar_copy``, ``ar_copy_in_place``, ``ar_in_place``
+       and ``ar_apart``
+   * - A5
+     - Medium
+     - During an epoch change the engine always has a new packet ready, and its
+       first beat waits throttled with TVALID high, which may not be withdrawn.
+       A reinjected host packet behind it waits a throttle gap each time, and
+       the host's store of ejected packets overflows.
+     - Reinjected host packets have their own queue and win every packet
+       boundary. While one waits, the engine presents no new first beat.
+     - Network test ``ar_epoch`` (longest wait of a reinjected host packet
+       21 cycles against a bound of 31, and no new first beat while one
+       waited); the port's assertion ``a_no_new_head_while_reinject``
+   * - A6
+     - Medium
+     - A reduce-scatter reads each piece twice (the operand, and again to send
+       it, since a whole chunk separates its production and its send) at about
+       28 bytes per cycle. 16 outstanding reads at 100 cycles give about 20,
+       which caps the bandwidth target.
+     - At least 32 reads outstanding, with an operand buffer to match. A result
+       that the transmitter will send goes straight to its forward queue when
+       there is room, so most pieces are not read back.
+     - ``make perf-ar`` (``ar_perf_bandwidth``, 16 engines on the engine
+       testbench's network model, memory latency 100). The 1 MiB run on
+       4 x 4 x 4 routers with its memory read rate has not been run
+   * - A7
+     - Low
+     - A communicator formed again after a node death with rings of 3 and 4 in
+       one dimension puts ring partners on different regions and corrupts the
+       result.
+     - A communicator is a complete kx x ky x kz grid of ranks mapped onto
+       distinct nodes in any order, and every member has the same sizes.
+     - Engine test ``ar_grid_scattered`` (a 7 x 2 x 1 grid on scattered node
+       numbers; the 7 x 9 x 1 grid needs 63 engines, more than the engine
+       testbench builds); network test ``ar_node_death`` (the next collective
+       runs on a 5 x 3 grid of the live nodes)
