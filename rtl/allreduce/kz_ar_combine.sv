@@ -627,25 +627,39 @@ module kz_ar_combine
   assign wr_data_o = wr_out_q;
   assign wr_data_valid_o = wr_out_valid_q;
 
-  // Progress of the phase
-  seq_t  produced_q;
+  // Progress of the phase. A piece counts as produced for the transmitter's
+  // read-back only once its write is requested and its forward decision is
+  // made. Counting the write request alone let the transmitter read back a
+  // piece a few cycles before it entered the forward queue.
+  seq_t  requested_q;
+  seq_t  decided_q;
+  seq_t  produced;
   seq_t  written_q;
   logic  recv_done_q;
   step_t step_out_q;
+  logic  fwd_decide;
+
+  assign fwd_decide = result_valid && result_head.first && !fwd_decided_q;
+  assign produced = requested_q < decided_q ? requested_q : decided_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      produced_q  <= '0;
+      requested_q <= '0;
+      decided_q   <= '0;
       written_q   <= '0;
       recv_done_q <= 1'b0;
       step_out_q  <= '0;
     end else begin
       if (!phase_i.valid || start_i || stop_i) begin
-        produced_q <= '0;
-        written_q  <= '0;
+        requested_q <= '0;
+        decided_q   <= '0;
+        written_q   <= '0;
       end else begin
         if (wr_req_valid_q && wr_req_ready_i) begin
-          produced_q <= produced_q + 1'b1;
+          requested_q <= requested_q + 1'b1;
+        end
+        if (fwd_decide) begin
+          decided_q <= decided_q + 1'b1;
         end
         if (wr_done_i) begin
           written_q <= written_q + 1'b1;
@@ -656,7 +670,7 @@ module kz_ar_combine
     end
   end
 
-  assign produced_o = produced_q;
+  assign produced_o = produced;
   assign recv_done_o = recv_done_q && phase_i.valid;
   assign step_o = step_out_q;
 
@@ -716,7 +730,7 @@ module kz_ar_combine
   a_read_has_slot : assert property (@(posedge clk_i) disable iff (!rst_ni)
     rd_data_valid_i && !stop_i |-> !operand_in_q[rd_data_i.tag]);
   a_written_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    phase_i.valid && !stop_i |-> written_q <= produced_q);
+    phase_i.valid && !stop_i |-> written_q <= produced);
   // verilog_format: on
 `endif
 

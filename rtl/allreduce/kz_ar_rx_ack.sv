@@ -85,6 +85,7 @@ module kz_ar_rx_ack
   seq_t                            advertised_q;
   logic                            pending_q;
   logic                            changed_q;
+  logic                            store_late_q;
   logic                            now_q;
   logic                            final_q;
   logic        [CoalesceWidth-1:0] since_q;
@@ -117,6 +118,7 @@ module kz_ar_rx_ack
       advertised_q   <= '0;
       pending_q      <= 1'b0;
       changed_q      <= 1'b0;
+      store_late_q   <= 1'b0;
       now_q          <= 1'b0;
       final_q        <= 1'b0;
       since_q        <= '0;
@@ -125,6 +127,7 @@ module kz_ar_rx_ack
     end else begin
       early_stored_q <= early_store_i;
       opened_q       <= start_i;
+      store_late_q   <= store_i && !stop_i;
       if (stop_i) begin
         pending_q <= 1'b0;
         changed_q <= 1'b0;
@@ -147,7 +150,11 @@ module kz_ar_rx_ack
         end else if (since_q != '1) begin
           since_q <= since_q + 1'b1;
         end
-        changed_q <= store_i || walk_i || (consume_i && capped);
+        // A store in order shows in the count only after its walk a cycle
+        // later, so a store marks the ack pending a cycle late. Otherwise the
+        // first ack after it repeats the old count and holds the real one back
+        // by the coalescing time.
+        changed_q <= store_late_q || walk_i || (consume_i && capped);
         if (changed_q) begin
           pending_q <= 1'b1;
         end

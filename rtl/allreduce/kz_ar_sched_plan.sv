@@ -1,10 +1,11 @@
 // Phase planner of the all-reduce scheduler
 //
 // For one phase on region [base, end) of a ring of k ranks we find the chunk size
-// c = ceil((end - base) / k) with a restoring divider, one quotient bit per cycle,
-// and then walk the chunks in order, one chunk every two cycles, to pick up the
-// sizes of the two chunks that set the stream totals. A plan takes about 30 to 60
-// cycles, which is fine because it runs once per phase.
+// c = ceil((end - base) / k) with a restoring divider, one quotient bit per cycle
+// once past the leading zeros of the region size, and then walk the chunks in
+// order, one chunk every two cycles, to pick up the sizes of the two chunks that
+// set the stream totals. A plan takes about 15 to 60 cycles. It sits between
+// two phases, so it counts in the latency of a short collective.
 module kz_ar_sched_plan
   import kz_pkg::*;
   import kz_ar_pkg::*;
@@ -30,6 +31,7 @@ module kz_ar_sched_plan
   localparam int unsigned OffsetWidth = PieceWidth + 1;
   localparam int unsigned RemWidth = RingWidth + 1;
   localparam int unsigned BitCountWidth = $clog2(PieceWidth);
+  localparam int unsigned SkipBits = 4;
 
   typedef logic [OffsetWidth-1:0] offset_t;
   typedef logic [RemWidth-1:0] rem_t;
@@ -63,6 +65,7 @@ module kz_ar_sched_plan
   logic [BitCountWidth-1:0] bit_q;
   rem_t remainder_shifted;
   logic remainder_fits;
+  logic leading_skip;
   piece_t chunk_q;
 
   // Chunk walk
@@ -89,6 +92,8 @@ module kz_ar_sched_plan
 
   assign remainder_shifted = {remainder_q[RemWidth-2:0], dividend_q[PieceWidth-1]};
   assign remainder_fits = remainder_shifted >= rem_t'(k_q);
+  assign leading_skip = remainder_q == '0 && dividend_q[PieceWidth-1-:SkipBits] == '0 &&
+      bit_q <= BitCountWidth'(PieceWidth - SkipBits);
 
   always_comb begin
     if (chunk_empty_q) begin
@@ -152,13 +157,22 @@ module kz_ar_sched_plan
         end
 
         // The dividend shifts out at the top into the remainder while the
-        // quotient bits come in at the bottom
+        // quotient bits come in at the bottom. Leading zeros of a small region
+        // go four at a time, because they only shift in zero quotient bits.
         PlanDivide: begin
-          remainder_q <= remainder_fits ? remainder_shifted - rem_t'(k_q) : remainder_shifted;
-          dividend_q  <= {dividend_q[PieceWidth-2:0], remainder_fits};
-          bit_q       <= bit_q + 1'b1;
-          if (bit_q == BitCountWidth'(PieceWidth - 1)) begin
-            state_q <= PlanRound;
+          if (leading_skip) begin
+            dividend_q <= dividend_q << SkipBits;
+            bit_q      <= bit_q + BitCountWidth'(SkipBits);
+            if (bit_q == BitCountWidth'(PieceWidth - SkipBits)) begin
+              state_q <= PlanRound;
+            end
+          end else begin
+            remainder_q <= remainder_fits ? remainder_shifted - rem_t'(k_q) : remainder_shifted;
+            dividend_q  <= {dividend_q[PieceWidth-2:0], remainder_fits};
+            bit_q       <= bit_q + 1'b1;
+            if (bit_q == BitCountWidth'(PieceWidth - 1)) begin
+              state_q <= PlanRound;
+            end
           end
         end
 
@@ -225,6 +239,8 @@ module kz_ar_sched_plan
     start_i |-> region_base_i <= region_end_i);
   a_ring_legal : assert property (@(posedge clk_i) disable iff (!rst_ni)
     start_i |-> k_i >= ring_t'(2) && k_i <= ring_t'(16) && ring_t'(rank_i) < k_i);
+  a_divide_bits : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == PlanDivide |-> 32'(bit_q) < PieceWidth);
   a_remainder_below_k : assert property (@(posedge clk_i) disable iff (!rst_ni)
     state_q == PlanRound |-> remainder_q < rem_t'(k_q));
   a_chunk_covers : assert property (@(posedge clk_i) disable iff (!rst_ni)
