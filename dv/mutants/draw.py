@@ -19,6 +19,7 @@ UNITS = {
     "rtl/regs": "unit_regs",
     "rtl/link": "unit_link_monitor",
     "rtl/linklayer": "link_random_1",
+    "rtl/allreduce": "ar_random_1",
 }
 
 # Files whose own unit test is not their folder's
@@ -27,6 +28,12 @@ FILE_TESTS = {
     "rtl/input/kz_route_minimal.sv": "unit_route_minimal",
     "rtl/linklayer/kz_ll_regs.sv": "link_regs",
     "rtl/linklayer/kz_ll_rx.sv": "unit_ll_rx",
+    "rtl/allreduce/kz_ar_regs.sv": "ar_regs",
+    "rtl/allreduce/kz_ar_reduce.sv": "unit_ar_reduce",
+    "rtl/allreduce/kz_ar_reduce_fp.sv": "unit_ar_reduce",
+    "rtl/allreduce/kz_ar_port.sv": "ar_host_load",
+    "rtl/allreduce/kz_ar_pkt_buf.sv": "ar_host_load",
+    "rtl/allreduce/kz_ar_sched_flood.sv": "ar_err_flood_halt",
 }
 
 # Fixed operator list, tried in this order on a drawn line
