@@ -48,7 +48,8 @@ module kz_ar_reduce
 
   // Direct results after their first cycle: each 16-bit half of the result is
   // either the half of a or the half of the second choice, which holds the
-  // operand b or the quiet NaN. An integer sum adds the two instead.
+  // operand b or the quiet NaN. An integer sum adds the two instead, the
+  // halves apart, and the carry into the upper half follows a cycle later.
   typedef struct packed {
     logic              add;
     logic [Halves-1:0] take_a;
@@ -83,6 +84,7 @@ module kz_ar_reduce
   source_e source;
   pick_t pick;
   flit_t direct;
+  logic [Words-1:0] carry;
   flit_t fp32_result;
   flit_t bf16_result;
 
@@ -95,6 +97,7 @@ module kz_ar_reduce
   pick_t pick_q;
   source_e [DelayStages-1:0] source_q;
   flit_t [DelayStages-2:0] direct_q;
+  logic [Words-1:0] carry_q;
   flit_t result_q;
 
   // Input register
@@ -196,13 +199,18 @@ module kz_ar_reduce
     end
   end
 
+  // The integer sum adds each 16-bit half on its own and keeps the carry out of
+  // the lower half for the next delay stage, because a 32-bit carry chain after
+  // the pick register does not meet the clock in the engine
   always_comb begin
+    carry = '0;
     for (int h = 0; h < Halves; h++) begin
       direct[16*h+:16] = pick_q.take_a[h] ? pick_q.a[16*h+:16] : pick_q.second[16*h+:16];
     end
     if (pick_q.add) begin
       for (int w = 0; w < Words; w++) begin
-        direct[32*w+:32] = pick_q.a[32*w+:32] + pick_q.second[32*w+:32];
+        {carry[w], direct[32*w+:16]} = 17'(pick_q.a[32*w+:16]) + 17'(pick_q.second[32*w+:16]);
+        direct[32*w+16+:16] = pick_q.a[32*w+16+:16] + pick_q.second[32*w+16+:16];
       end
     end
   end
@@ -259,8 +267,16 @@ module kz_ar_reduce
     if (valid_q[1]) begin
       source_q[1] <= source_q[0];
       direct_q[0] <= direct;
+      carry_q <= carry;
     end
-    for (int s = 2; s < DelayStages; s++) begin
+    if (valid_q[2]) begin
+      source_q[2] <= source_q[1];
+      direct_q[1] <= direct_q[0];
+      for (int w = 0; w < Words; w++) begin
+        direct_q[1][32*w+16+:16] <= direct_q[0][32*w+16+:16] + 16'(carry_q[w]);
+      end
+    end
+    for (int s = 3; s < DelayStages; s++) begin
       if (valid_q[s]) begin
         source_q[s] <= source_q[s-1];
         direct_q[s-1] <= direct_q[s-2];
@@ -284,6 +300,12 @@ module kz_ar_reduce
 
   // Assertions
 `ifndef SYNTHESIS
+  initial begin
+    a_carry_stage :
+    assert (DelayStages >= 3)
+    else $fatal(1, "the integer carry needs a third delay stage");
+  end
+
   a_valid_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$isunknown(valid_i));
   a_controls_known : assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -86,6 +86,7 @@ module kz_ar_sched
 
   localparam int unsigned BytesWidth = CountWidth + 2;
   localparam int unsigned EndWidth = AxiAddrWidth + 1;
+  localparam int unsigned EndSplit = BytesWidth / 2;
   localparam int unsigned StopSettle = 4;
   localparam int unsigned SettleWidth = $clog2(StopSettle + 1);
   localparam int unsigned MaxRing = 16;
@@ -164,6 +165,11 @@ module kz_ar_sched
   logic [1:0] dim;
 
   // Descriptor checks
+  logic [BytesWidth-1:0] desc_bytes;
+  logic [EndSplit:0] src_end_low;
+  logic [EndSplit:0] dst_end_low;
+  logic [EndWidth-1:EndSplit] src_end_high;
+  logic [EndWidth-1:EndSplit] dst_end_high;
   logic [BytesWidth-1:0] bytes_q;
   logic desc_bad_q;
   logic in_place_q;
@@ -325,6 +331,21 @@ module kz_ar_sched
   // may be for the collective we would start
   assign start = state_q == SchedIdle && settings_i.enable && !halting_q && !halt_pending_q &&
       !desc_empty && !compl_full && !abort_i && !abort_live;
+
+  assign desc_bytes = (desc_q.dtype == TypeBf16) ? BytesWidth'(desc_q.count) << 1 :
+                                                   BytesWidth'(desc_q.count) << 2;
+
+  // Range ends in two cycles, the low bits and their carry first. The adders
+  // stay outside the state machine to keep synthesis from sharing one 49-bit
+  // ripple adder between the two states.
+  assign src_end_low = (EndSplit + 1)'(desc_q.src[EndSplit-1:0]) +
+      (EndSplit + 1)'(desc_bytes[EndSplit-1:0]);
+  assign dst_end_low = (EndSplit + 1)'(desc_q.dst[EndSplit-1:0]) +
+      (EndSplit + 1)'(desc_bytes[EndSplit-1:0]);
+  assign src_end_high = (EndWidth - EndSplit)'(desc_q.src >> EndSplit) +
+      (EndWidth - EndSplit)'(bytes_q >> EndSplit) + (EndWidth - EndSplit)'(src_end_q[EndSplit]);
+  assign dst_end_high = (EndWidth - EndSplit)'(desc_q.dst >> EndSplit) +
+      (EndWidth - EndSplit)'(bytes_q >> EndSplit) + (EndWidth - EndSplit)'(dst_end_q[EndSplit]);
 
   // Ranges of a descriptor that is not in place must not meet
   assign overlap = !in_place_q &&
@@ -541,8 +562,7 @@ module kz_ar_sched
           end
 
           SchedCheck: begin
-            bytes_q    <= (desc_q.dtype == TypeBf16) ? BytesWidth'(desc_q.count) << 1 :
-                                                       BytesWidth'(desc_q.count) << 2;
+            bytes_q    <= desc_bytes;
             in_place_q <= desc_q.src == desc_q.dst;
             desc_bad_q <= desc_q.src[PieceShift-1:0] != '0 || desc_q.dst[PieceShift-1:0] != '0 ||
                 desc_q.count == '0 || !(desc_q.dtype inside {TypeInt32, TypeFp32, TypeBf16}) ||
@@ -552,12 +572,14 @@ module kz_ar_sched
                 desc_bad_q <= 1'b1;
               end
             end
-            state_q <= SchedRange;
+            src_end_q  <= EndWidth'(src_end_low);
+            dst_end_q  <= EndWidth'(dst_end_low);
+            state_q    <= SchedRange;
           end
 
           SchedRange: begin
-            src_end_q <= EndWidth'(desc_q.src) + EndWidth'(bytes_q);
-            dst_end_q <= EndWidth'(desc_q.dst) + EndWidth'(bytes_q);
+            src_end_q[EndWidth-1:EndSplit] <= src_end_high;
+            dst_end_q[EndWidth-1:EndSplit] <= dst_end_high;
             num_pieces_q <= pieces_of(bytes_q);
             last_len_q <= piece_len_t'(((bytes_q - 1'b1) & BytesWidth'(PieceBytes - 1)) + 1'b1);
             state_q <= SchedOverlap;

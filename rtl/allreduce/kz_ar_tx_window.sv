@@ -6,7 +6,7 @@
 // A packet that leaves is written into a register table, indexed by its number
 // modulo the window, for resends. A timer expiry marks the sent packets missing
 // from the last bitmap (only the oldest while waiting), and the oldest mark is
-// offered for a resend each cycle.
+// offered for a resend, picked from the marks of the cycle before.
 module kz_ar_tx_window
   import kz_pkg::*;
   import kz_ar_pkg::*;
@@ -108,6 +108,7 @@ module kz_ar_tx_window
   logic                done_q;
   slot_mask_t          mark_q;
   pick_t               pick_q;
+  logic                renewed_q;
   time_t               timer_q;
   limit_t              retry_q;
   kz_ar_reply_t        reply_q;
@@ -312,19 +313,28 @@ module kz_ar_tx_window
     end
   end
 
+  // The pick is made from the registered marks, which keeps the ack update,
+  // the take and the new marks of an expiry off it. Marks are only set by an
+  // expiry, and the acknowledged count moves forward within the window, so a
+  // pick whose mark still stands is the oldest. A pick that is taken leaves a
+  // one-cycle gap before the next, which costs nothing, because the issue
+  // stage loads a read at most every other cycle. In the cycle after an expiry
+  // sets its marks, the pick is of the old marks and is held back.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mark_q <= '0;
-      pick_q <= '0;
+      mark_q    <= '0;
+      pick_q    <= '0;
+      renewed_q <= 1'b0;
     end else begin
-      mark_q <= mark_d;
-      pick_q <= oldest_marked(mark_d, acked_d[SlotWidth-1:0]);
+      mark_q    <= mark_d;
+      pick_q    <= oldest_marked(mark_q, ack_slot);
+      renewed_q <= resend_q;
     end
   end
 
   // A pick is offered while its mark stands, so an ack or a take since the
   // pick was made withdraws it
-  assign pick_valid_o = pick_q.valid && mark_q[pick_q.slot];
+  assign pick_valid_o = pick_q.valid && mark_q[pick_q.slot] && !renewed_q;
   assign pick_seq_o = table_q[pick_q.slot].seq;
   assign pick_piece_o = table_q[pick_q.slot].piece;
   assign pick_step_o = table_q[pick_q.slot].step;
@@ -368,6 +378,11 @@ module kz_ar_tx_window
     !done_q |-> (mark_q & ~sent_mask) == '0);
   a_error_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) error_q.valid |=> !error_q.valid);
+  a_pick_oldest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pick_valid_o |-> oldest_marked(mark_q, ack_slot) == pick_q);
+  a_expiries_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resend_q |=> !resend_q);
   a_no_sends_while_failed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) failed_q |-> !new_i && !pick_take_i);
 `endif
