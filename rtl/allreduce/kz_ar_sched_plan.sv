@@ -36,8 +36,9 @@ module kz_ar_sched_plan
   typedef logic [OffsetWidth-1:0] offset_t;
   typedef logic [RemWidth-1:0] rem_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     PlanIdle,
+    PlanLoad,
     PlanSpan,
     PlanDivide,
     PlanRound,
@@ -85,10 +86,21 @@ module kz_ar_sched_plan
   piece_t next_base_q;
   logic done_q;
 
+  // Region span and next base are registered from adders of their own, a
+  // cycle before the states that take them, so that no state decode sits in
+  // front of an adder
+  piece_t span_sum_q;
+  piece_t next_base_sum_q;
+
   // Ring index modulo k, for values below 2k
   function automatic ring_t wrap(input ring_t value, input ring_t k);
     return (value >= k) ? value - k : value;
   endfunction
+
+  always_ff @(posedge clk_i) begin
+    span_sum_q      <= end_q - base_q;
+    next_base_sum_q <= base_q + next_offset_q;
+  end
 
   assign remainder_shifted = {remainder_q[RemWidth-2:0], dividend_q[PieceWidth-1]};
   assign remainder_fits = remainder_shifted >= rem_t'(k_q);
@@ -142,13 +154,17 @@ module kz_ar_sched_plan
             k_q      <= k_i;
             rank_q   <= rank_i;
             gather_q <= gather_i;
-            state_q  <= PlanSpan;
+            state_q  <= PlanLoad;
           end
         end
 
+        PlanLoad: begin
+          state_q <= PlanSpan;
+        end
+
         PlanSpan: begin
-          span_q       <= end_q - base_q;
-          dividend_q   <= end_q - base_q;
+          span_q       <= span_sum_q;
+          dividend_q   <= span_sum_q;
           remainder_q  <= '0;
           bit_q        <= '0;
           own_chunk_q  <= wrap(ring_t'(rank_q) + ring_t'(gather_q), k_q);
@@ -207,13 +223,13 @@ module kz_ar_sched_plan
           send_total_q <= seq_t'(span_q - next_size_q);
           recv_total_q <= seq_t'(span_q - own_size_q);
           send_first_q <= seq_t'(own_size_q);
-          next_base_q  <= base_q + next_offset_q;
           state_q      <= PlanEnd;
         end
 
         PlanEnd: begin
-          done_q  <= 1'b1;
-          state_q <= PlanIdle;
+          next_base_q <= next_base_sum_q;
+          done_q      <= 1'b1;
+          state_q     <= PlanIdle;
         end
 
         default: state_q <= PlanIdle;
