@@ -1,6 +1,8 @@
 # Kolwezi-RTR
 
-Release 1.0 (git tag `1.0`).
+Release 1.1 (git tags `1.1` and `1.0.1`, on one commit): the router with its
+changes after release 1.0, and its link layer `kz_link`. The all-reduce engine
+`kz_ar` is in the repository but not yet part of a release.
 
 Kolwezi-RTR is a seven-port, fault-tolerant adaptive router for a 3D-torus
 chip-to-chip fabric of up to 4,096 nodes (16-ary 3-cube), written in
@@ -11,8 +13,10 @@ new table epoch while the old one is in use.
 
 The repository also holds the router's companion block, the flit-mode link
 layer `kz_link`, which sits at each end of a cable and faces one router network
-port. It is described under [Link layer](#link-layer) below. The router is the
-block of release 1.0; the link layer is not yet part of a release.
+port. It is described under [Link layer](#link-layer) below. The third block is
+the in-network all-reduce engine `kz_ar`, which sits at every node between the
+accelerator and the router's local port, described under
+[All-reduce engine](#all-reduce-engine).
 
 ```
                 +----------------------------------------------------------------+
@@ -34,8 +38,8 @@ block of release 1.0; the link layer is not yet part of a release.
 
 ## Features
 
-The table below lists what this release contains. Every feature of the
-specification is built.
+The table below lists what the router of this release contains. Every feature
+of the specification is built.
 
 | Feature | State |
 |---|---|
@@ -55,22 +59,23 @@ specification is built.
 
 | Folder | Content |
 |---|---|
-| `rtl/` | RTL, one module per file, file lists `rtl/kz_router.f` (router) and `rtl/kz_link.f` (link layer, in `rtl/linklayer`) |
-| `dv/` | unit testbenches (`dv/unit`), network testbench (`dv/tb`), link layer testbench (`dv/link`), gate-level tests (`dv/gate`), coverage (`dv/cov`), mutants, test inputs |
-| `doc/` | interface specification, microarchitecture, design review, epoch protocol, test plan, and the link layer's interface specification, microarchitecture, replay model and test plan (`doc/link_*.rst`) |
+| `rtl/` | RTL, one module per file, file lists `rtl/kz_router.f` (router), `rtl/kz_link.f` (link layer, in `rtl/linklayer`) and `rtl/kz_ar.f` (all-reduce engine, in `rtl/allreduce`) |
+| `dv/` | unit testbenches (`dv/unit`), network testbench (`dv/tb`), link layer testbench (`dv/link`), all-reduce engine testbench and reference model (`dv/ar`), gate-level tests (`dv/gate`), coverage (`dv/cov`), mutants, test inputs |
+| `doc/` | interface specification, microarchitecture, design review, epoch protocol, test plan, the link layer's interface specification, microarchitecture, replay model and test plan (`doc/link_*.rst`), and the all-reduce engine's (`doc/ar_*.rst`) |
 | `model/` | Murphi models of the table-epoch protocol and of the link replay protocol |
 | `formal/` | SymbiYosys proofs and their harnesses, and the equivalence proof of one mutant |
 | `syn/` | timing constraints, layout settings for ASAP7 (`syn/asap7`) and the layout report reader |
-| `sw/include/` | C register headers of the router and the link layer |
+| `sw/include/` | C register headers of the router, the link layer and the all-reduce engine |
 | `tools/` | everything that names the team's tools; see `tools/README.rst` |
 
 ## Running
 
 The test command is `make ci`. It runs lint (Verilator and slang on the three
-router builds and the link layer), the synthesis lint (`elab`), the unit,
-network and link layer tests in the simulator, the mutants, the formal proofs (`make formal`) and coverage (`make
-coverage`, which also runs every network test of `make test-net` in Verilator),
-and ends with one summary. `make synth` synthesizes and times the full router
+router builds, the link layer and the all-reduce engine), the synthesis lint
+(`elab`), the unit, network, link layer and all-reduce engine tests in the
+simulator, the mutants, the formal proofs (`make formal`) and coverage (`make
+coverage`, which also runs every router network test of `make test-net` in
+Verilator), and ends with one summary. `make synth` synthesizes and times the full router
 (`make synth SYNTH_SEED=n` with another synthesis seed), `make perf` runs the
 network measurements, `make test-net-long` the longer network runs, and `make
 model` the Murphi models. `make test-link` runs the link layer's tests alone,
@@ -79,7 +84,10 @@ it. `make pnr`, outside CI, lays out the whole router
 flat on ASAP7 and checks it: layout to GDS with both corners timed, equivalence
 of the routed netlist to the RTL, and two gate-level runs of the synthesized
 netlist (`tools/README.rst` lists the steps and the tool that runs each).
-`make pnr-link` does the same for the link layer.
+`make pnr-link` does the same for the link layer. `make test-ar` runs the
+all-reduce engine's own tests, `make perf-ar` its measurements and `make
+synth-ar` synthesizes and times it; its tests on the router network are part of
+`make test-net` and `make test-net-long`.
 
 The three builds are the full router, the build without the detour table
 (`KZ_DETOUR_TABLE=0`) and the build without the hardware control relay
@@ -91,13 +99,12 @@ Each figure below names the make target that measured it. After release 1.0
 the router gained three changes: a parked route for heads whose route has no
 live port, routed again after a link rise or a commit (design review E2), a
 fairness bound for adaptive packets that hold an output lane, and a registered
-bank-state compare at the input ports. The zero-load latency rows, the synthesis,
-formal proof and mutant rows and the network tests named with `make test-net`
-were run on the current tree, where every test of `make test-net` passes. The
-layout, gate-level and equivalence rows (`make pnr`), `make perf` and `make
-test-net-long` figures are from the 1.0 RTL and were not run again on the
-current tree. Simulation figures are from the team simulator with fixed seeds,
-on 4x4x1 (z links absent) or 4x4x4 as stated.
+bank-state compare at the input ports. Every figure below was measured on the
+RTL of release 1.1. The synthesis rows come from the runs made when those
+changes landed, and the router's RTL has not changed since. `make perf` and
+`make test-net-long` did not run to their end (see the known issues), so the
+rows name the runs that gave them. Simulation figures are from the team
+simulator with fixed seeds, on 4x4x1 (z links absent) or 4x4x4 as stated.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -106,10 +113,10 @@ on 4x4x1 (z links absent) or 4x4x4 as stated.
 | Accepted throughput, 4x4x4 uniform random, 1 to 9 flits, no fault | at least 0.5 flits/node/cycle | 0.506 at 0.5 offered | `make perf` (`throughput_target`) |
 | Accepted throughput, 4x4x4, one failed link at fault distance 1 | at least 0.4 | 0.506 at 0.5 offered | `make perf` (`throughput_fault_target`) |
 | Accepted throughput, 4x4x4, one link at fault distance 1 failed at run time | at least 0.4 | 0.506 at 0.5 offered | `make perf` (`throughput_runtime_fault`) |
-| Target run, 4x4x4, 0.3 flits/node/cycle, one link failing at a random cycle | no loss beyond truncated and dead-node packets, no duplicate, drained within 20,000 cycles | link failed at cycle 2,782, firmware learned it from the router's fault report, last commit 4,773 cycles and retire 5,417 cycles after the failure, 28,434 packets delivered, 120 ejected for reinjection and reinjected, one packet cut by the failure, nothing else lost, drained 2,944 cycles after injection stopped | `make test-net-long` (`fault_target_3d`) |
-| Same run with a node dying at a random cycle | as above | node died at cycle 2,822, last commit 5,170 cycles and retire 5,804 cycles later, 30,018 packets delivered, 425 ejected for reinjection, one packet truncated, 355 packets to the dead node discarded, nothing else lost, drained 2,656 cycles after injection stopped | `make test-net-long` (`dead_node_runtime_3d`) |
-| Faults one after another under 0.3 load, full firmware loop, 4x4x1 | as above, epoch number wrapped | 5 faults (three links down, one node death, one link back up) and 12 changes without a fault, 17 changes in all with one wrap of the epoch number, 6,980 packets delivered, nothing lost beyond cut packets and packets to the dead node, no failed drain check | `make test-net` (`fault_sequence`) |
-| Same on 4x4x4 | as above | 6 faults (four links down, one node death, one link back up) and 14 changes without a fault, 20 changes with one wrap, 106,416 packets delivered, no failed drain check, drained 1,664 cycles after injection stopped | `make test-net-long` (`fault_sequence_3d`) |
+| Target run, 4x4x4, 0.3 flits/node/cycle, one link failing at a random cycle | no loss beyond truncated and dead-node packets, no duplicate, drained within 20,000 cycles | link failed at cycle 2,782, firmware learned it from the router's fault report, last commit 4,773 cycles and retire 5,419 cycles after the failure, 28,494 packets delivered, 120 ejected for reinjection and reinjected, one packet drained at the failure, nothing else lost. The run printed these figures and TEST PASSED, and the simulator then started it again after an internal fault, so the make rule has no verdict | `make test-net-long` (`fault_target_3d`) |
+| Same run with a node dying at a random cycle | as above | node died at cycle 2,822, last commit 5,170 cycles and retire 5,804 cycles later, 30,018 packets delivered, 425 ejected for reinjection, one packet truncated, 355 packets to the dead node discarded, nothing else lost | `make test-net-long` (`dead_node_runtime_3d`) |
+| Faults one after another under 0.3 load, full firmware loop, 4x4x1 | as above, epoch number wrapped | 5 faults (three links down, one node death, one link back up) and 12 changes without a fault, 17 changes in all with one wrap of the epoch number, 7,108 packets delivered, nothing lost beyond cut packets and packets to the dead node, no failed drain check | `make test-net` (`fault_sequence`) |
+| Same on 4x4x4 | as above | 6 faults (four links down, one node death, one link back up) and 14 changes without a fault, 20 changes with one wrap, 105,807 packets delivered, no failed drain check | `make test-net-long` (`fault_sequence_3d`) |
 | Epoch switch without a fault, under traffic (4x4x1) | no loss, no port stalled over 64 cycles | nothing lost, longest ingress stall 0 cycles, longest head wait at a hop 12 cycles, change done in 178 cycles | `make test-net` (`epoch_switch`) |
 | Back-to-back one-flit packets on one lane | 1 flit/cycle | 1 flit/cycle on 4-cycle links, 0.90 on 6-cycle links (credit loop 2L + 6 = 18 cycles for 16 slots) | `make test-net` (`back_to_back`) |
 | One adaptive lane, 9-flit packets, one hop | 16 flits per credit loop | 1.000 flits/cycle on 4-cycle links, 0.900 on 6-cycle links | `make test-net` (`lane_rate_adaptive_l4`, `lane_rate_adaptive_l6`) |
@@ -117,13 +124,13 @@ on 4x4x1 (z links absent) or 4x4x4 as stated.
 | Waiting adaptive head whose only live output drops while another minimal link is up | leaves by the live link, well before the threshold | left on Y+ 6 cycles after X+ dropped (threshold 1,000) | `make test-net` (`reroute_waiting_head`) |
 | Region head whose detour set lost its last live port, recovery off (threshold 0) | leaves when a port of its set comes back or new tables give it one | left 57 cycles after Y+ came back (bound 59: hold, settle, credit return); left 7 cycles after the commit of new tables while Y+ stayed down (bound 10) | `make test-net` (`region_head_link_back`, `region_head_commit`) |
 | Adaptive packet holding an output lane under saturating escape traffic through its input | finishes, wait bounded | longest gap between its flits 3 cycles (bound 18) | `make test-net` (`adaptive_under_escape`) |
-| Control lane on a 6-cycle link | one flit per credit round trip | 0.0588 flits/cycle with the relay, 0.0625 without | `make test-net` (`control_messages`, `norelay_control_messages`) |
+| Control lane on a 6-cycle link | one flit per credit round trip | 0.0588 flits/cycle with the relay, 0.0714 without | `make perf` (`control_lane`, `control_lane_norelay`) |
 | One-flit packets, every router of 4x4x1 inside a fault region | documented limit | 0.404 accepted at 0.4 offered, 0.434 at 0.45, 0.446 at 0.5 | `make perf` (`region_one_flit`) |
 | Injection gap during an epoch change, THROTTLE_GAP 20 | 20 cycles | 20 cycles between new packets, 1 cycle between reinjected ones | `make test-net` (`epoch_throttle`) |
-| Layout, ASAP7, 533 MHz (1.876 ns), whole router flat, after extraction | no negative setup or hold slack at the slow (WC) and fast (BC) corners, every net routed, no router DRC violation | setup +171.4 ps (WC) and +641.3 ps (BC), hold +58.4 ps (WC) and +26.8 ps (BC), no failing endpoint, 0 unrouted nets, 0 DRC violations | `make pnr` |
-| Layout size | | 244,095 cells without fill and tap cells (47,539 registers, 2 SRAM macros), 41,039 um2, 44% utilization, layout 34 minutes on three cores on a shared machine | `make pnr` |
-| Equivalence of the routed netlist to the RTL, table macros compared at their pins | proved, exit 0 | equivalent (exit 0), macros compared at their pins, about 18 minutes on a shared machine | `make pnr` |
-| Gate-level tests of the synthesized netlist | one network test with a netlist node, every control output known from the first clock in reset | `gate_network` (uniform load with a failed link on 4x4x1, node 14 as netlist, 1,940 packets delivered, nothing lost) and `gate_reset` pass | `make pnr` |
+| Layout, ASAP7, 533 MHz (1.876 ns), whole router flat, after extraction | no negative setup or hold slack at the slow (WC) and fast (BC) corners, every net routed, no router DRC violation | setup +140.4 ps (WC) and +616.5 ps (BC), hold +60.9 ps (WC) and +6.2 ps (BC), no failing endpoint, 0 unrouted nets, 0 DRC violations | `make pnr` |
+| Layout size | | 251,978 cells without fill and tap cells (47,536 registers, 2 SRAM macros), 41,642 um2, 44% utilization, layout 768 s on three cores on a shared machine | `make pnr` |
+| Equivalence of the routed netlist to the RTL, table macros compared at their pins | proved, exit 0 | equivalent (exit 0), macros compared at their pins, 1,319 s on a shared machine | `make pnr` |
+| Gate-level tests of the synthesized netlist | one network test with a netlist node, every control output known from the first clock in reset | `gate_network` (uniform load with a failed link on 4x4x1, node 14 as netlist, nothing lost) and `gate_reset` pass | `make pnr` |
 | Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack (150 ps was the project's margin goal for layout) | worst setup slack +0.6 ps (seed 0), +45.3 ps (seed 1), +40.5 ps (seed 2) | `make synth`, `make synth SYNTH_SEED=1`, `SYNTH_SEED=2` |
 | Cells and area after synthesis | | 205,883 cells (47,536 registers, 2 SRAM macros), 37,273 um2 (seed 0) | `make synth` |
 | Line and branch coverage of `rtl/`, full build | at least 90% each | lines 99.4% (1,839 of 1,850), branches 97.5% (626 of 642), over the unit testbenches of seven units and every network test of `make test-net` in Verilator, with the exclusions of `dv/cov/exclusions.txt` | `make coverage` |
@@ -133,14 +140,10 @@ on 4x4x1 (z links absent) or 4x4x4 as stated.
 
 The layout is timed after extraction of the routed wires, with propagated
 clocks, and the reset is timed for recovery and removal from clock tree
-synthesis on, once placement has buffered it. The worst setup path at the slow
-corner is the APB pass-through from `apb_req_i` to `apb_rsp_o` (+171.4 ps),
-and between registers an output port's credit count into another output port's
-count through the allocator's output pick (+195.9 ps). The worst hold path at
-the fast corner runs inside the registers, from `u_regs.live_prev_q` into the
-event FIFO (+26.8 ps). The layout figures replace the synthesis margin as the
-timing sign-off: the 150 ps synthesis margin was a goal for layout headroom,
-and the layout closes with +171.4 ps at the slow corner. `make pnr`
+synthesis on, once placement has buffered it. The layout figures replace the
+synthesis margin as the timing sign-off: the 150 ps synthesis margin was a goal
+for layout headroom, and the layout closes with +140.4 ps at the slow corner.
+The hold margin at the fast corner is thin (+6.2 ps). `make pnr`
 synthesizes again with the settings of `make synth`, except that every
 register stores the value of its source and never its complement, as the
 equivalence check needs (206,908 cells). The equivalence proof counts an
@@ -173,23 +176,23 @@ tables, which is none once both banks hold the same tree.
 
 | Change | Epoch | Cause | Start cycle | To last commit | To retire | Table entries written |
 |---|---|---|---|---|---|---|
-| 1 | 1 to 2 | link down | 590 | 974 | 1141 | 256 |
-| 2 | 2 to 3 | no fault | 1,891 | 106 | 269 | 34 |
-| 3 | 3 to 4 | no fault | 2,224 | 7 | 170 | 0 |
-| 4 | 4 to 5 | no fault | 2,458 | 7 | 170 | 0 |
-| 5 | 5 to 6 | link down | 2,694 | 233 | 399 | 150 |
-| 6 | 6 to 7 | no fault | 3,237 | 114 | 278 | 150 |
-| 7 | 7 to 8 | no fault | 3,595 | 7 | 170 | 0 |
-| 8 | 8 to 9 | node death | 3,834 | 816 | 978 | 51 |
-| 9 | 9 to 10 | no fault | 4,956 | 119 | 276 | 51 |
-| 10 | 10 to 11 | no fault | 5,312 | 8 | 173 | 0 |
-| 11 | 11 to 12 | no fault | 5,565 | 7 | 165 | 0 |
-| 12 | 12 to 13 | link down | 5,791 | 283 | 443 | 31 |
-| 13 | 13 to 14 | no fault | 6,394 | 102 | 255 | 31 |
-| 14 | 14 to 15 | no fault | 6,729 | 7 | 166 | 0 |
-| 15 | 15 to 0 | link back up | 6,959 | 260 | 414 | 23 |
-| 16 | 0 to 1 | no fault | 7,533 | 68 | 226 | 23 |
-| 17 | 1 to 2 | no fault | 7,839 | 9 | 165 | 0 |
+| 1 | 1 to 2 | link down | 590 | 974 | 1,140 | 256 |
+| 2 | 2 to 3 | no fault | 1,890 | 106 | 269 | 34 |
+| 3 | 3 to 4 | no fault | 2,223 | 7 | 170 | 0 |
+| 4 | 4 to 5 | no fault | 2,473 | 7 | 170 | 0 |
+| 5 | 5 to 6 | link down | 2,710 | 225 | 391 | 150 |
+| 6 | 6 to 7 | no fault | 3,261 | 106 | 270 | 150 |
+| 7 | 7 to 8 | no fault | 3,611 | 7 | 170 | 0 |
+| 8 | 8 to 9 | node death | 3,850 | 803 | 966 | 51 |
+| 9 | 9 to 10 | no fault | 4,976 | 117 | 280 | 51 |
+| 10 | 10 to 11 | no fault | 5,320 | 7 | 162 | 0 |
+| 11 | 11 to 12 | no fault | 5,562 | 9 | 166 | 0 |
+| 12 | 12 to 13 | link down | 5,791 | 281 | 440 | 31 |
+| 13 | 13 to 14 | no fault | 6,391 | 110 | 266 | 31 |
+| 14 | 14 to 15 | no fault | 6,737 | 9 | 167 | 0 |
+| 15 | 15 to 0 | link back up | 6,975 | 254 | 413 | 23 |
+| 16 | 0 to 1 | no fault | 7,548 | 76 | 229 | 23 |
+| 17 | 1 to 2 | no fault | 7,857 | 7 | 165 | 0 |
 
 The 4x4x4 run (`make test-net-long`, `fault_sequence_3d`) made 20 changes with
 one wrap of the epoch number: four links down, one node death and one link
@@ -199,15 +202,12 @@ reports. Later link changes took 625 to 650 cycles to the last commit and
 1,261 to 1,297 to the retire, and the node death 1,309 and 1,945.
 
 CI (`.ci/run`, which calls `make ci`) runs lint and the synthesis lint on the
-three router builds and the link layer, 13 unit testbenches, the 73 network
-tests of `make test-net` and the 51 link tests of `make test-link` in the
-simulator, 70 network tests, 51 link tests and nine unit testbenches in
-Verilator for coverage, the 22 formal jobs and the 57 mutants. On a clean clone
-it took 25 minutes 13 seconds on eight cores with nothing else on the machine.
-Its summary counted 271 results passed and none failed. CI also builds the
-Verilator binary of the 4x4x1 network on link layers, three to five minutes of
-build when it was timed alone on a shared machine, although coverage leaves its
-tests out; that build could be dropped from CI.
+three router builds, the link layer and the all-reduce engine, the unit
+testbenches, every test of `make test-net` (the router's, the link-layer
+builds' and the engine builds' on 4x4x1), the 65 link tests of `make
+test-link` and the 57 engine tests of `make test-ar` in the simulator, the
+router's network tests, the link tests and the unit testbenches in Verilator
+for coverage, the formal jobs and the mutants. CI_TIME_SENTENCE
 
 ## Known issues
 
@@ -217,73 +217,45 @@ figures, limits and weaknesses.
 
 Tests that fail:
 
-- None in CI: every test of `make test-net` and `make test-link` passes in the
-  simulator, and every network and link test that coverage runs passes in
-  Verilator.
-- `net_vl_link_lane_death`, `net_vl_link_bit_errors` and
-  `net_vl_link_cable_death` (`make test-net-verilator`, outside CI) failed on
-  the scoreboard's lost-path check, which took a fault report's pop at the
-  mailbox as the start of its stay. The check now starts the stay when the
-  report's port goes live or drops, and the same tests pass in the simulator
-  (`make test-net`); they were not run again in Verilator.
+- None in CI: every test of `make test-net`, `make test-link` and `make
+  test-ar` passes in the simulator, and every network and link test that
+  coverage runs passes in Verilator. The link-layer network tests also pass in
+  Verilator (`make test-net-verilator`).
 - `reinject_load_3d` (`make test-net-long`, 4x4x4 at 0.4 flits/node/cycle)
-  failed on the release tree because the testbench's user model treated a full
-  reinjection store of 64 packets as an error (2,104 lost-path ejections, 55
-  escape timeouts, fullest store 127 packets). The user model now drops and
-  counts an ejected packet when its store is full, as the specification allows,
-  and the test passes with 93 packets dropped, all of them lost-path ejections
-  (2,069 lost-path ejections and 55 timeouts in that run). The ejections come
-  from the old tables and not from a router defect. Both failed links end at
-  router (2, 1, 0). Until the new tables are committed, an adaptive head at one
-  of the three routers on those links whose minimal ports are all on failed
-  links is parked, recovered after the test's blocked-head threshold of 2 cycles
-  and ejected, because the old up*/down* entry for its destination has no other
-  port (five router and destination pairs). Its user sends it again from the
-  same router, where the same thing happens, so one packet was ejected up to 30
-  times in the run with 2,104 ejections. The scoreboard now checks every
-  lost-path ejection against the table entries the router was loaded with and
-  its link pins, and in every case the legal ports of the old entry were down
-  for the whole stay. The count follows from how long the old tables stay
-  current, at about a quarter of an ejection per cycle in both sizes. On 4x4x1
-  (`reinject_load`) the firmware reads the fault reports at once and starts the
-  change 1,500 cycles (the test's settle time) after the second one, so
-  ejections run from cycle 832 to 3,067 (550 ejections, fullest store 52). On
-  4x4x4 the firmware node is still reading the 384 bring-up reports when the
-  links fail, and the change takes 1,281 cycles instead of 344, so ejections run
-  from cycle 1,362 to 9,164 (2,104 ejections). The escape timeouts grow with the
-  change in the same way (18 against 55). Details are in "Kolwezi-RTR
-  verification", section "Reinjection under load".
+  passed in the run of the previous landing, with 93 packets dropped by the
+  user model's full reinjection store, all of them lost-path ejections from the
+  old tables (2,069 lost-path ejections and 55 timeouts). Every such ejection
+  was checked against the table entries the router was loaded with and its link
+  pins. Details are in "Kolwezi-RTR verification", section "Reinjection under
+  load". It was not run again on this release (below).
 
 Missed targets and checks not run in full:
 
-- The layout (`make pnr`), `make perf` and `make test-net-long` were not run
-  again after the router's changes since release 1.0; their figures are those of
-  the 1.0 RTL. Synthesis at seed 0 leaves +0.6 ps on the allocation path with
-  ideal clocks (`make synth`), and the layout of the current RTL has not been
-  run to show its real margin.
-- `make perf` was not run as a whole on this release. Its entries for the
-  throughput targets (`throughput_target`, `throughput_fault_target`,
-  `throughput_runtime_fault`), latency, the epoch switch, the control lane,
-  the lane rates and the one-flit region sweep were run one by one on the
-  release tree; the two throughput sweeps from 0.1 to 1.2 offered
-  (`throughput`, `throughput_fault`), so the saturation points, the target run
-  and node death entries (the same runs as `fault_target_3d` and
-  `dead_node_runtime_3d` of `make test-net-long`), `fault_sequence` and the
-  simulation-speed entries were not.
-- `make test-net-long` was run test by test on the release tree and not to its
-  end. Passed: `fault_target_3d`, `fault_sequence_3d`, `dead_node_runtime_3d`,
-  `fault_drop_3d`, `fault_drop_escape_3d`, `latency_3d`, `link_skew_3d`,
-  `reset_traffic_3d`, `epoch_switch_3d`, `reinject_load_heavy`,
-  `epoch_throttle_3d` and `two_epoch_ring_3d`. `reset_one_3d`,
-  `control_messages_3d` and `norelay_control_messages_long` failed on two
-  testbench faults (the ingress driver sent a beat placed by the test twice,
-  and the control message test waited a fixed 2,000 cycles for messages that
-  firmware forwards at its own pace). Both are fixed in the testbench, and the
-  three tests pass on the fixed tree.
-  `epoch_second_fault_3d`, `epoch_root_fault_3d`, `stale_arm_after_reset_3d`
-  and `recovery_3d` also passed. `reinject_load_3d` failed (below).
-  `uniform_3d_fault` was stopped unfinished and `uniform_3d_long` was not run
-  on this release.
+- `make test-net-long` did not run to its end on this release, because the
+  4x4x4 runs take 3 to 4.5 GB each and ran at a few simulated cycles per second
+  on a shared machine. Passed: `uniform_3d_long` (102,524 packets delivered,
+  none lost), `uniform_3d_fault`, `recovery_3d`, `latency_3d`,
+  `reset_traffic_3d`, `reset_one_3d`, `fault_drop_3d`, `fault_drop_escape_3d`,
+  `link_skew_3d`, `dead_node_runtime_3d`, `fault_sequence_3d`,
+  `link_direction_death`, `link_reset` and `link_lane_x1`. `fault_target_3d`
+  printed its figures and TEST PASSED, and the simulator then started the run
+  again after an internal fault and had not ended after 69 minutes, so it has
+  no verdict. `link_lane_death_3d` and `link_bit_errors_3d` were stopped
+  unfinished. Not started: `link_cable_death_3d`, `epoch_switch_3d`,
+  `epoch_second_fault_3d`, `epoch_root_fault_3d`, `control_messages_3d`,
+  `reinject_load_3d`, `two_epoch_ring_3d`, `epoch_throttle_3d`,
+  `stale_arm_after_reset_3d`, `reinject_load_heavy`,
+  `norelay_control_messages_long` and the engine's 4x4x4 tests.
+- `make perf` did not run to its end. Its target rows above (`throughput_target`,
+  `throughput_fault_target`, `throughput_runtime_fault`), latency, the epoch
+  switch, the control lane, the lane rates, the one-flit region sweep,
+  `fault_sequence`, `link_uniform` and `link_latency_2d` ran. The two
+  throughput sweeps from 0.1 to 1.2 offered were stopped after 0.3 and 0.1
+  (about 3,100 cycles a point), so no saturation point was measured;
+  `link_latency_3d` was stopped, and `node_death`, `fault_target` and the
+  simulation-speed entries were not run.
+- The router's layout closes with +6.2 ps of hold slack at the fast corner,
+  less than in release 1.0 (+26.8 ps).
 - Coverage runs the unit testbenches of seven units and every network test of
   `make test-net` on 4x4x1, and `uniform_3d` on 4x4x4. The unit testbenches of
   the allocator, the input port and the registers are left out, because
@@ -387,10 +359,10 @@ in the team simulator, and from synthesis and layout on ASAP7.
 | Both ends enabled to `link_up` | within TestTime + 128 = 192 cycles, skew at most 8 | 91 to 95 cycles, skew 0 | `make perf-link` (`enable`) |
 | Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack | +58.5 ps (transmitter, tx_ack into the replay timer's bookkeeping); 14,259 cells, 2,416 registers, 6 register-file macros, 2,631 um2 | `make synth-link` |
 | Formal proofs of the link layer | proved, or bounded with the depth stated | 5 jobs pass: 3 proofs (credit counts of the transmitter, credit pulses of the receiver, CRC Hamming distance of at least 4) and 2 bounded checks (transmitter replay and window bound to 20 cycles, receiver order to 20) | `make formal` |
-| Line and branch coverage of `rtl/linklayer` | at least 90% each | lines 97.4% (920 of 945), branches 95.4% (349 of 366), over the 51 link tests and `unit_ll_crc` in Verilator, with the exclusions of `dv/cov/exclusions.txt`; `kz_ll_ctrl.sv` alone has 86.8% of its branches | `make coverage` (`coverage_link`) |
+| Line and branch coverage of `rtl/linklayer` | at least 90% each | lines 99.0% (936 of 945), branches 98.1% (359 of 366), over the 65 link tests and the unit testbenches `unit_ll_crc` and `unit_ll_rx` in Verilator, with the exclusions of `dv/cov/exclusions.txt`; `kz_ll_ctrl.sv` alone has 94.2% of its branches (114 of 121) | `make coverage` (`coverage_link`) |
 | Cover points of the link test plan | each hit or listed with a reason | 74 of 75 bins hit, the other listed in `dv/cov/points/link_known.txt` (cannot occur) | `make coverage` (`coverage_link`) |
 | Layout, ASAP7, 533 MHz (1.876 ns), flat, after extraction | no negative setup or hold slack at the slow (WC) and fast (BC) corners, every net routed, no router DRC violation | setup +369.0 ps (WC) and +745.9 ps (BC), hold +38.1 ps (WC) and +19.5 ps (BC), no failing endpoint, 0 unrouted nets, 0 DRC violations | `make pnr-link` |
-| Layout size | | 18,777 cells without fill and tap cells (2,416 registers, 6 register-file macros), 3,148 um2, 46% utilization, layout 205 s on three cores on a shared machine | `make pnr-link` |
+| Layout size | | 18,777 cells without fill and tap cells (2,416 registers, 6 register-file macros), 3,148 um2, 46% utilization, layout 190 s on three cores on a shared machine | `make pnr-link` |
 | Equivalence of the routed netlist to the RTL, buffer macros compared at their pins | proved, exit 0 | equivalent (exit 0), 6 macros compared at their pins, no unknown value taken as a don't-care | `make pnr-link` |
 | Gate-level tests of the synthesized netlist | one link test with end A as the netlist, every control output known from the first clock in reset | `gate_link` (`link_smoke`, 1,592 flits A to B and 1,633 B to A, nothing lost) and `gate_reset` pass; `link_random_1` as `gate_link` passed on the RTL before the last two transmitter changes and was not run again | `make pnr-link`, `make pnr-link-gate PNR_LINK_GATE_TEST=random_1` |
 
@@ -413,22 +385,19 @@ the firmware class over each link layer's APB port.
 |---|---|---|---|
 | Accepted throughput, 4x4x4 uniform random, no fault | at least 0.5 flits/node/cycle | 0.502 at 0.5 offered, no link-layer error and no retrain | `make perf` (`link_uniform`) |
 | Zero-load head latency per hop | router 4 cycles, link layer 3 + P | 4 + 3 + P on every hop, 9.17 cycles per hop on average on 4x4x1 and 9.15 on 4x4x4 (mean P 2.17 and 2.15) | `make perf` (`link_latency_2d`, `link_latency_3d`) |
-| A lane and then a second lane dying on a busy link, 0.3 load | no packet lost, no fault report, `link_up` high | nothing lost, no report, `link_up` high; traffic at x2 109 cycles after the first death and again 109 after the second (4x4x1), 108 on 4x4x4; x2 to x1 in 115 cycles | `make test-net` (`link_lane_death`), `make test-net-long` (`link_lane_death_3d`, `link_lane_x1`) |
-| One flit in 1,000 corrupted on every link, 0.3 load | nothing lost or corrupted | nothing lost; 137 flits corrupted, 137 CRC errors, 20 replays by NAK, none by the timer (4x4x1); 1,514 corrupted, 239 replays by NAK (4x4x4) | `make test-net` (`link_bit_errors`), `make test-net-long` (`link_bit_errors_3d`) |
-| A cable dying at a random cycle, 0.3 load | routers see `link_up` drop, the firmware loop runs, the cable's return is taken back | both ends down 4 cycles after the fault, two changes each retired, `link_up` back 124 cycles after the lanes returned; 2 packets lost (4x4x1), 1 on 4x4x4 | `make test-net` (`link_cable_death`), `make test-net-long` (`link_cable_death_3d`) |
+| A lane and then a second lane dying on a busy link, 0.3 load | no packet lost, no fault report, `link_up` high | nothing lost, no report, `link_up` high; traffic at x2 109 cycles after the first death and again 109 after the second (4x4x1); x2 to x1 in 115 cycles. On 4x4x4 both deaths resumed after 108 cycles, and the run was stopped before its end | `make test-net` (`link_lane_death`), `make test-net-long` (`link_lane_x1`, `link_lane_death_3d`) |
+| A lane dying silently (garbage with valid and `lane_ok` high), 0.3 load | no packet lost, no fault report, `link_up` high, the width change in the link's registers | nothing lost, no report beyond bring-up, `link_up` never fell; lane 0 died at cycle 893 and traffic ran at x2 132 cycles later (limit 192), one width change at each end, 19 CRC errors (4x4x1) | `make test-net` (`link_lane_silent`) |
+| One flit in 1,000 corrupted on every link, each link's PHY with its own random stream, 0.3 load | nothing lost or corrupted | nothing lost; 114 flits corrupted, 114 CRC errors, 13 replays by NAK, none by the timer (4x4x1). The 4x4x4 run (`link_bit_errors_3d`) was stopped unfinished | `make test-net` (`link_bit_errors`) |
+| A cable dying at a random cycle, 0.3 load | routers see `link_up` drop, the firmware loop runs, the cable's return is taken back | both ends down 4 cycles after the fault, two changes each retired, `link_up` back 124 cycles after the lanes returned; 2 packets lost (4x4x1). The 4x4x4 run (`link_cable_death_3d`) was not run | `make test-net` (`link_cable_death`) |
 | Packets lost per dead cable | a few | 0.75 on average and 2 at most over 16 seeds on 4x4x1 at 0.3 load, in Verilator | `link_cable_death` with seeds 1 to 16, run by hand |
-| One direction dying; one link layer reset alone | as a dead cable | 0 and 2 packets lost | `make test-net-long` (`link_direction_death`, `link_reset`) |
+| One direction dying; one link layer reset alone | as a dead cable | 0 and 2 packets lost; `link_up` low after 10 and 4 cycles, back 186 and 138 cycles after the return | `make test-net-long` (`link_direction_death`, `link_reset`) |
+| The network tests on link layers in Verilator | pass | `link_lane_death`, `link_bit_errors`, `link_cable_death` and `link_lane_silent` pass | `make test-net-verilator` (`net_vl_link_*`) |
 
-Known issues of this build: every PHY model starts from the same random seed, so
-the bit-error test draws its errors itself and the lanes chosen are alike across
-links; only loud lane deaths are run; the scoreboard predicts arrivals at
-3 + P cycles, which is exact only at x4, so after a width change only the latency
-figures and the epoch timing checks are looser; traffic at the new width is
-measured as the longest gap in arrivals after the death; `link_uniform` fails
-when accepted traffic is below offered, so another seed can fail on sampling
-alone. The runs of `make test-net-long` on this build passed with a first form of the
-scoreboard's fix for router reports and were not run again with its final form,
-which differs only in a report's arrival cycle.
+Known issues of this build: the scoreboard predicts arrivals at 3 + P cycles,
+which is exact only at x4, so after a width change only the latency figures and
+the epoch timing checks are looser; traffic at the new width is measured as the
+longest gap in arrivals after the death; `link_uniform` fails when accepted
+traffic is below offered, so another seed can fail on sampling alone.
 
 ### Known issues of the link layer
 
@@ -440,12 +409,16 @@ testbench. The items below are checks not yet run, limits and weaknesses.
   `formal/linklayer`). Neither converged as a full proof with the buffers at
   their 32 slots, and neither depth reaches the wrap of the 64 sequence
   numbers, which simulation covers (`link_seq_wrap`, the random tests).
-- Line coverage counts every link test but not the receiver's unit testbench,
-  whose Verilator build did not finish. `kz_ll_ctrl.sv` reaches 86.8% of its
-  branches: Verilator does not count arms of its width and lane functions that
-  only return, and disabling the link during training, a lane lost or the router
-  not ready during a retrain, and a config phase sent back to its test phase are
-  not reached by any test.
+- `kz_ll_ctrl.sv` misses 7 of its 121 branches. Verilator counts no hit on the
+  arms of its lane and width functions that only return (lines 87 and 97 to
+  100), although every entry to Active runs them. A good configuration set with
+  an empty good mask (line 442) and a resume number outside the sent range (line
+  460) are protocol errors that no partner following the protocol makes, and
+  the PHY model cannot inject a crafted training set to reach them.
+- The link tests `link_partner_restart_a` and `_b` do not check the 8-cycle
+  `link_up` skew: the restarting partner's drop reaches the other end only
+  through its test sets, about 40 cycles later, because the direction that would
+  carry its down sets is the garbled one.
 - Two link mutants are waived with a written reason each
   (`dv/mutants/waived.tsv`): M53 in the receiver and M56 in the transmit lanes
   change logic whose effect no input sequence of the link layer can show. Both
@@ -463,3 +436,116 @@ testbench. The items below are checks not yet run, limits and weaknesses.
 - The NAK repeat takes its range from a search one cycle old, so it can name a
   flit that arrived in the cycle before, which is then sent again and dropped as
   a duplicate.
+
+## All-reduce engine
+
+`kz_ar` is the in-network all-reduce engine, the repository's third block. One
+instance sits on every node between the accelerator and the router's local port.
+It reduces one vector from every node of a communicator (sum, maximum or minimum
+of int32, fp32 or bf16 elements) with a reduce-scatter along X, Y and Z and an
+all-gather along Z, Y and X over rings of ring neighbours, and leaves the same
+bits in every node's memory. Host traffic passes through it. The router and the
+link layer do not change for it. Its interface specification is
+`doc/ar_interface.rst`, its microarchitecture `doc/ar_microarchitecture.rst` and
+its test plan `doc/ar_verification.rst`. It is not yet part of a release.
+
+```
+                 +-----------------------------------------------------------+
+   host in ----->| kz_ar_port (host and reinjection queues,                  |---> router ingress
+   host out <----|  packet turns, egress classification) <-------------------|<--- router egress
+                 |     |  engine packets            ^ data and control pkts  |
+                 |     v                            |                        |
+                 | kz_ar_rx ---- replies, forward --> kz_ar_tx               |
+                 | (classify, 32-packet buffer,      (send walker, window,   |
+                 |  acks, probes; kz_ar_combine:      resend table, timer,   |
+                 |  operands, kz_ar_reduce, writes)   forward queue, reads)  |
+                 |     |                            |                        |
+                 |     +----------> kz_ar_mem <-----+   (AXI4, 32 reads and  |---> AXI4 master
+                 |                                       16 writes in flight)|
+   APB4 -------->| kz_ar_regs <--> kz_ar_sched (descriptor queue, phases,     |
+   irq_o <-------|                  chunks, completion, errors, abort flood)  |
+                 +-----------------------------------------------------------+
+```
+
+### Features
+
+| Feature | State |
+|---|---|
+| Port: host store-and-forward buffers of two packets each way, reinjected host packets in their own queue ahead at every boundary with no new first beat while one waits (design review A5), host and engine packets in turns with the engine's control packets first, egress classification by the collective bit, ejected engine packets dropped and counted (A1), the collective bit cleared on new host packets and counted | built |
+| Scheduler: descriptor queue of four and its checks, 16-bit collective numbers from a firmware start value, phases from the ring sizes with the first reduce-scatter reading the source and the copy when every ring is of one (A4), regions and chunks with a sequential divider, phase and collective completion, completion FIFO | built |
+| Errors: retry limit, probe limit, memory errors, descriptor checks, firmware abort, abort packets; abort flood to every ring neighbour with one relay per collective number, queue flush, halt until cleared, first-error record (A3) | built |
+| Transmitter: window of 16, acks with a 32-bit bitmap, waits, retransmission timer with the retry limit counting expiries without any reply (A2), forward queue of eight pieces straight from the reduction, read-back from memory otherwise, one-flit ack, wait, probe, answer and abort packets | built |
+| Receiver: classification by collective number and phase (open, early, finished, wait, other), receive buffer of 32 packets with open and early maps, combining and writing in sequence order, duplicates, early packets kept with room beyond one window, whole-phase acks, ack at phase open, receive timeout with probes, abort answers of a halted or disabled engine | built |
+| Reduction unit: 128 bits per cycle, four int32 or fp32 lanes or eight bf16 lanes, sum, max, min and pass, round to nearest even, subnormals kept, canonical quiet NaN, five cycles | built |
+| Memory master: AXI4 with 48-bit addresses and 256-bit data, one ID, one burst per piece, at least 32 reads (A6) and 16 writes outstanding, write-before-read per piece, strobes on the piece's bytes, error responses, copy job | built |
+| Registers: enable, abort, halt clear, communicator and neighbours, collective number start, descriptor staging and doorbell, completion FIFO, times and limits, status and first error, 18 counters, interrupt; C header `sw/include/kz_ar_regs.h` | built |
+| Buffers behind the RAM wrapper, on `fakeregfile_32x46`, `fakeregfile_64x64` and `fakeregfile_128x64` tiles in synthesis | built |
+
+### Measured results
+
+The engine's figures come from its own testbench (up to 16 engines on a network
+model with 10 to 30 cycles of delay, memory models with a mean latency of 100
+cycles), from the router's network testbench with an engine and a memory model
+at every node, and from synthesis on ASAP7. The latency and bandwidth rows were
+measured after the forwarding fix and before the last timing changes (a
+registered resend pick, a split integer adder, two registered planner adders),
+which passed `make test-ar` but were not measured again.
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Reduction rate | 128 bits per cycle in each type | one flit per cycle, back to back, in every type and operation (3,000,000 flits checked against the reference arithmetic) | `make test-unit` (`unit_ar_reduce`) |
+| Engine tests | all pass | 57 of 57: every type and operation with special values, rings of 1, 2, 3 and 16, shapes 4x4x1, 1x4x4 and 4x1x4, copy, in place and apart, uneven and empty chunks, back to back, a scattered 7 x 2 x 1 grid, drops, reordering, late and held-back packets, late doorbell, partner behind, stale and ejected packets, every error cause, abort flood and halt, reset of one engine, APB in the first cycle after reset, random mixes | `make test-ar` |
+| Bus bandwidth, 1 MiB fp32 sum, 16 engines in 4x4, memory latency 100 | at least 11 bytes/cycle/node (set for 4x4x4 routers) | 11.13 bytes/cycle/node on the network model | `make perf-ar` (`ar_perf_bandwidth`) |
+| 256-byte fp32 all-reduce, memory latency 100 | at most 3,000 cycles on 4x4x4 routers | 2,618 cycles on 4x4x4 routers on link models, no probe and no retransmission; 1,693 to 1,889 cycles on 16 engines in 4x4 on the network model | `make perf` (`ar_latency`), `make perf-ar` (`ar_perf_latency`) |
+| All-reduce of every type and operation on 4x4x1 routers, 1 to 513 elements, in place and apart, three at a time from the queue | every node's bits equal to the reference | 9 collectives exact at all 16 nodes, host traffic intact | `make test-net` (`ar_types`) |
+| A link failing at a random cycle during an all-reduce, full firmware loop, 4x4x1 | completes without error with the reference's bits | exact at every node; 77 packets sent again with the fault 800 cycles in, 0 with it later | `make test-net` (`ar_link_fault_early`, `ar_link_fault`, `ar_link_layer_fault` on link layers) |
+| A node dying in mid-collective, 4x4x1 | every survivor halts with the collective's number within the receive timeout plus twice the retry limit times the retransmit time plus 2,000 cycles; the next collective on the live nodes completes | the last survivor halted 8,373 cycles after the death (bound 22,480), every survivor's first-error record names the same collective, and the next collective on a 5 x 3 grid of the 15 live nodes was exact | `make test-net` (`ar_node_death`) |
+| Epoch change with THROTTLE_GAP 20 under a collective and host traffic, ejections forced, 4x4x1 | engine packets ejected are dropped and recovered, a reinjected host packet waits at most one gap and one packet, results exact | 5 engine packets ejected, each counted by the engine and recovered, 149 host packets reinjected, longest wait 21 cycles (bound 31), results exact | `make test-net` (`ar_epoch`) |
+| Host traffic at 0.2 flits/node/cycle during collectives, 4x4x1 | no host packet lost or changed, collectives correct | 14,392 host packets delivered intact, 3 collectives exact | `make test-net` (`ar_host_load`) |
+| Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack | worst setup slack -10.7 ps (seed 0, 22 endpoints in the scheduler's planner and the transmitter's walker), +17.0 ps (seed 1), -35.1 ps (seed 2) | `make synth-ar`, `SYNTH_SEED=1`, `SYNTH_SEED=2` |
+| Cells and area after synthesis | | 105,637 cells (26,127 registers, 26 register-file macros), 19,416 um2 (seed 1, the seed that meets timing) | `make synth-ar` |
+| Mutants of the engine | each killed, or proved equivalent | 15 rows drawn: M68, M69, M70, M72, M74 and M80 killed; M71, M73, M76 to M79 and M82 survived; M75 and M81 not run. Only the rows of `ar_host_load` and `ar_regs` run in CI | `make mutants`, the other rows run by hand |
+
+### Known issues of the all-reduce engine
+
+The engine is built complete and passes its tests, but it is not yet closed:
+coverage, formal proofs, layout and the rest of its mutants are still to do.
+
+- Synthesis misses 533 MHz by 10.7 ps at seed 0 and 35.1 ps at seed 2 with ideal
+  clocks, and meets it with 17.0 ps at seed 1 (`make synth-ar`). The failing
+  paths move between the scheduler's planner, the transmitter's walker, the
+  counters and the combine path from seed to seed, because synthesis builds
+  ripple-carry adders wherever its estimate shows spare time. Two rounds of
+  fixes took the worst path from -113 ps to these figures. No layout has been
+  run.
+- Eight of the 15 engine mutant rows survive their test or were not run: M71
+  (copy address carry, no copy test on an address whose piece bits are all
+  ones), M73 (the combine path's start flag reset), M76 (a forward queue flush
+  that keeps ready slots; at a phase end the queue holds none, so this is
+  likely equivalent, not proved), M77 (the probe counter), M78 (the walker's
+  start on a flush), M79 (the packet queue's spare entry), M82 (abort targets
+  of rings of one) and the unrun M75 and M81. Their tests, `ar_random_1` and
+  `ar_err_flood_halt`, are not enabled for mutants in CI until each has a test
+  or a proof. No waiver is left in the table.
+- The engine's testbench and network build were run in Verilator only in part:
+  the engine testbench's Verilator build takes over 30 minutes, so its tests
+  run in the simulator alone in CI, and its lines are not in any coverage
+  figure yet.
+- The 1 MiB figures on 4x4x4 routers (bus bandwidth with and without a failed
+  link, a link failing in a 1 MiB all-reduce over several seeds) and the
+  engine's 4x4x4 tests of `make test-net-long` were not run: 64 nodes ran at
+  about 15 simulated cycles per second. A 64 KiB sum on 4x4x4 gave 7.98
+  bytes/cycle/node before the forwarding fix.
+- Step 0 of every phase after the first reads its pieces from memory, about
+  110 to 150 cycles a phase at latency 100, although they were usually just
+  produced. The specification allows them to come from the forward queue.
+- The engine testbench builds at most 16 engines, so the 7 x 9 x 1 grid runs as
+  7 x 2 x 1 on scattered node numbers.
+- An abort packet that reaches the scheduler in the same cycle as a halt clear
+  is relayed but does not halt the engine.
+- The receiver drops a one-shot answer (whole-phase ack, wait, probe answer or
+  abort answer) when its control register is still full. Senders recover by
+  their timers, so this costs time, not correctness.
+- A relay that finds fewer than two free entries in the abort queue is skipped,
+  and the engine remembers the last four aborted collective numbers only. A
+  flood therefore relies on more than one path to each member.
