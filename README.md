@@ -207,7 +207,7 @@ testbenches, every test of `make test-net` (the router's, the link-layer
 builds' and the engine builds' on 4x4x1), the 65 link tests of `make
 test-link` and the 57 engine tests of `make test-ar` in the simulator, the
 router's network tests, the link tests and the unit testbenches in Verilator
-for coverage, the formal jobs and the mutants. CI_TIME_SENTENCE
+for coverage, the formal jobs and the mutants.
 
 ## Known issues
 
