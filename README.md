@@ -133,10 +133,10 @@ simulator with fixed seeds, on 4x4x1 (z links absent) or 4x4x4 as stated.
 | Gate-level tests of the synthesized netlist | one network test with a netlist node, every control output known from the first clock in reset | `gate_network` (uniform load with a failed link on 4x4x1, node 14 as netlist, nothing lost) and `gate_reset` pass | `make pnr` |
 | Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack (150 ps was the project's margin goal for layout) | worst setup slack +0.6 ps (seed 0), +45.3 ps (seed 1), +40.5 ps (seed 2) | `make synth`, `make synth SYNTH_SEED=1`, `SYNTH_SEED=2` |
 | Cells and area after synthesis | | 205,883 cells (47,536 registers, 2 SRAM macros), 37,273 um2 (seed 0) | `make synth` |
-| Line and branch coverage of `rtl/`, full build | at least 90% each | lines 99.4% (1,839 of 1,850), branches 97.5% (626 of 642), over the unit testbenches of seven units and every network test of `make test-net` in Verilator, with the exclusions of `dv/cov/exclusions.txt` | `make coverage` |
+| Line and branch coverage of `rtl/`, full build | at least 90% each | lines 99.4% (1,857 of 1,868), branches 97.5% (629 of 645), over the unit testbenches of seven units and every network test of `make test-net` in Verilator, with the exclusions of `dv/cov/exclusions.txt` | `make coverage` |
 | Cover points of the test plan | each hit or listed with a reason | 155 of 170 bins hit, the other 15 listed in `dv/cov/points/known.txt` with their reasons (8 cannot occur, 7 are reachable but not hit, see the known issues) | `make coverage` |
 | Formal proofs | proved, or bounded with the depth stated | 17 jobs pass: 13 proofs (input lane credits, order at depth 2 and what it shows, output port credit bounds, allocator exclusive ownership, switch allocator fairness (a firm adaptive request that keeps its output is granted within 22 cycles), reconfiguration controller bank rules and drain check, escape lookup by its own bank, mailbox receive FIFO, event FIFO) and 4 bounded checks (input lane order at depth 4 to 15 cycles, held heads to 14, switch order to 7, progress to 12) | `make formal` |
-| Mutants | each killed, or proved equivalent, at most two waived | 57 rows, 42 in the router and 15 in the link layer (29 in control logic): 54 killed, one (M33) proved equivalent with eqy, two waived with a reason each (M53, M56, both in the link layer) | `make mutants` |
+| Mutants | each killed, or proved equivalent, at most two waived | 72 rows, 42 in the router, 15 in the link layer and 15 in the all-reduce engine. In CI: 57 killed (the router's and the link layer's 54 and the engine's M68, M69 and M70), one (M33) proved equivalent with eqy, two waived with a reason each (M53, M56, both in the link layer), and the engine's other 12 rows not enabled (see the engine's known issues) | `make mutants` |
 
 The layout is timed after extraction of the routed wires, with propagated
 clocks, and the reset is timed for recovery and removal from clock tree
@@ -207,7 +207,11 @@ testbenches, every test of `make test-net` (the router's, the link-layer
 builds' and the engine builds' on 4x4x1), the 65 link tests of `make
 test-link` and the 57 engine tests of `make test-ar` in the simulator, the
 router's network tests, the link tests and the unit testbenches in Verilator
-for coverage, the formal jobs and the mutants.
+for coverage, the formal jobs and the mutants. On a clean clone it took 47
+minutes 57 seconds (2,877 s) on eight cores with nothing else on the machine,
+over the half hour aimed at: the engine's network tests on 4x4x1 take three to
+five minutes each and run last. Its summary counted 368 results passed and none
+failed.
 
 ## Known issues
 
@@ -262,8 +266,8 @@ Missed targets and checks not run in full:
   Verilator takes many minutes to build them (their tasks are copied into every
   caller). The network tests run all three units. The reduced builds have no
   lines of their own in Verilator's data, so their check is met trivially; their
-  own runs give 94.6% of lines and 88.3% of branches (no detour table) and
-  97.1% and 91.0% (no relay).
+  own runs give 95.2% of lines and 88.7% of branches (no detour table) and
+  97.1% and 90.9% (no relay).
 - Several formal properties are bounded rather than proved at the sizes used:
   input lane order at depth 4 (15 cycles), the output port's held-head count
   (14 cycles), the allocator's switch order (7 cycles) and its progress bound
