@@ -75,7 +75,7 @@ module kz_ar_port
   end
 
   // Host ingress: class and end of each packet
-  logic in_open_q;
+  logic in_open;
   logic in_reinject_q;
   logic [BeatCountWidth-1:0] in_beats_q;
   logic in_reinject;
@@ -86,7 +86,9 @@ module kz_ar_port
   logic host_buf_ready;
   logic reinject_buf_ready;
 
-  assign in_reinject = in_open_q ? in_reinject_q : host_in_req_i.tuser.reinject;
+  // A packet is open while beats of it have been taken
+  assign in_open = in_beats_q != '0;
+  assign in_reinject = in_open ? in_reinject_q : host_in_req_i.tuser.reinject;
   assign in_end = host_in_req_i.tlast || in_beats_q == BeatCountWidth'(MaxPacketFlits - 1);
   assign host_in_rsp_o.tready = live_q && (in_reinject ? reinject_buf_ready : host_buf_ready);
   assign in_take = host_in_req_i.tvalid && host_in_rsp_o.tready;
@@ -109,11 +111,9 @@ module kz_ar_port
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_open_q <= 1'b0;
       in_reinject_q <= 1'b0;
       in_beats_q <= '0;
     end else if (in_take) begin
-      in_open_q <= !in_end;
       in_reinject_q <= in_reinject;
       in_beats_q <= in_end ? '0 : in_beats_q + 1'b1;
     end
