@@ -19,7 +19,9 @@ instead of a hang.
 
 Host traffic passes through the engine unchanged, apart from the collective bit
 described below. Everything runs on the router's clock (533 MHz at the ASAP7
-slow corner) with one asynchronous active-low reset. The router's side of the
+slow corner) with one active-low reset that clears the flops asynchronously and
+is asserted and released on a clock edge, within the input budget that the
+timing constraints give it. The router's side of the
 streams is in the Kolwezi-RTR interface specification, section "Local
 interface". The internals are in the Kolwezi-RTR all-reduce engine
 microarchitecture.
@@ -389,7 +391,8 @@ minus the number of early packets held (see below), so the sender never has more
 packets in flight than the buffer can take. The bitmap shows the stored packets
 above the count. An ack is sent when the count or bitmap has changed and
 ``ACK_COALESCE`` cycles have passed since the stream's last ack (at once when
-``ACK_COALESCE`` is 0), and at once when a duplicate arrives, when the phase's
+``ACK_COALESCE`` is 0, and for a phase's first ack since the opening of the
+phase), and at once when a duplicate arrives, when the phase's
 last packet is stored, and when a phase opens with early packets already held,
 so that a waiting sender resumes without its timer.
 
@@ -495,7 +498,8 @@ Code        Status              Cause
 5           ``FIRMWARE``        ``CTRL.abort``
 6           ``ABORT_PACKET``    an abort packet for this or an earlier collective
 7           ``FLUSHED``         still queued when an earlier collective failed
-8           ``DISABLED``        sent only in abort packets of a disabled engine
+8           ``DISABLED``        ``CTRL.enable`` cleared while the collective runs,
+                                and the cause in abort packets of a disabled engine
 ==========  ==================  ====================================================
 
 On an error the engine stops sending for the collective and drops its packets
@@ -529,20 +533,24 @@ running one finish. Doorbells are refused from its arrival, and when the running
 collective ends the queue is flushed and the engine halts. The first-error record
 and the halt then name the collective number the abort carried, so every member
 reports the same one, while each completion record keeps its own collective's
-number. An engine remembers the collective numbers of the last four aborts it
+number. The same holds when an abort for c ends a later collective c + 1 that
+is running: the first-error record names c. An engine remembers the collective numbers of the last four aborts it
 relayed or sent. Once four are remembered it relays no abort for a new number
 until the halt is cleared, which stops two aborts from bouncing between
 neighbours for ever.
 
 Clearing ``CTRL.enable`` while a collective runs ends it with cause
-``DISABLED``, with the abort flood and the halt of any other error.
+``DISABLED``, with the abort flood and the halt of any other error. Clearing
+it with nothing running keeps the queued descriptors, which run after the next
+enable.
 
 A dead successor is found by the retry limit, because the router drops packets
 to a dead node at ingress, a dead predecessor by the probe limit, and every
 other member by the flood, so every surviving member halts with the same failed
 collective number and none hangs. Firmware then forms a communicator of the live
 nodes, writes ``COLL_START`` and posts again. A firmware abort with nothing
-running flushes the queue and halts.
+running flushes the queue and halts, sends no abort packet, and records the
+first flushed collective number in ``ERR_INFO`` with cause ``FIRMWARE``.
 
 Memory interface
 ----------------
@@ -707,7 +715,10 @@ A reset of the engine alone clears every queue, buffer, record and counter and
 leaves it disabled. While it is in reset every TREADY it drives is low and every
 TVALID is low, the memory master issues nothing, and PREADY is low, so no APB
 access completes. An APB
-access in the first cycle after reset is served normally. A packet that was
+access in the first cycle after reset is served normally. The memory side of
+the engine's AXI4 port is reset with the engine, as AXI4 has one reset for both
+ends of an interface, so no answer to a request made before the reset reaches
+it after. A packet that was
 crossing into the router when the reset came is left open at the router, which
 closes it with a poisoned tail when the next first beat arrives (Kolwezi-RTR
 interface specification, section "Local interface"). The collective that was
@@ -731,6 +742,9 @@ Coinciding events
        descriptor is flushed with status ``FLUSHED``
    * - A firmware abort and the completion of the running collective
      - the collective completes, and the abort then flushes the queue and halts
+   * - A ``CTRL`` write that sets abort and halt clear
+     - the clear acts first, then the abort, so the engine ends halted with
+       cause ``FIRMWARE``
    * - Halt clear and an abort packet
      - an abort that reaches the scheduler after the clear halts the engine
        again. One that reaches it in the same cycle as the clear is relayed

@@ -155,8 +155,9 @@ requirements and the changed documents.
      - None: both depths are the specification's. The rates are documented.
      - Network tests ``control_messages`` and ``make perf`` (``control_lane``)
        measure the control lane, and ``lane_rate_escape_l6`` the escape lane
-       (0.556 flits per cycle with 5-flit packets on a 6-cycle link, against
-       10/19 for one-flit packets in the interface specification).
+       (0.556 flits per cycle with 5-flit packets on a 6-cycle link whose far
+       end is their destination, so their heads need no table there, against
+       10/19 for packets that go on past the far end).
    * - R13
      - Medium
      - A head sitting in the output register when its link drops is lost,

@@ -66,7 +66,10 @@ the full build and on each reduced one.
 Ports
 -----
 
-Everything runs on ``clk_i``. ``rst_ni`` is an asynchronous, active-low reset.
+Everything runs on ``clk_i``. ``rst_ni`` is an active-low reset that clears the
+flops asynchronously. It must be asserted and released on a ``clk_i`` edge,
+within the input budget that the timing constraints give it, because a router
+reset alone changes its outputs under the capture of live neighbours.
 Network ports are numbered 1 to 6 in the order X+, X-, Y+, Y-, Z+, Z-. Array
 index ``i`` of the ``net_*`` ports is network port ``i+1``.
 
@@ -92,7 +95,8 @@ index ``i`` of the ``net_*`` ports is network port ``i+1``.
    * - ``net_credit_o[6]``
      - out
      - ``credit_t``
-     - credit pulses to the upstream router, one wire per lane
+     - credit pulses to the upstream router, one wire per lane (bit k is lane
+       k: 0 adaptive, 1 escape, 2 control)
    * - ``net_flit_o[6]``
      - out
      - ``flit_t``
@@ -240,8 +244,9 @@ used the credit at the far end:
 
 A lane of D slots therefore carries at most D flits per loop on one link. The
 table gives that bound for one-flit packets, whose loop is that of their head.
-Adaptive heads outside a fault region route without a table, while escape heads
-and relayed control heads always need one.
+Adaptive heads outside a fault region route without a table, and so does any
+head at its destination. Escape heads and relayed control heads that go on
+past the far end need one.
 
 .. list-table::
    :header-rows: 1
@@ -263,10 +268,14 @@ and relayed control heads always need one.
      - 1/15
      - 1/19
 
-Long packets do a little better, because a body flit that does not wait behind
-its own head has the shorter body-flit loop. A stream of 9-flit packets on the
-adaptive lane of a 6-cycle link carries 0.90 flits per cycle, and a stream of
-5-flit packets on the escape lane 0.56. The network tests ``back_to_back``
+Long packets do a little better when a burst of credits ends inside a packet,
+because a body flit that does not wait behind its own head has the shorter
+body-flit loop. A stream of 9-flit packets on the adaptive lane of a 6-cycle
+link carries 0.90 flits per cycle. On the escape lane, 10 credits and 5-flit
+packets end every burst on a packet boundary, so every body flit waits behind
+its head. Packets that go on past the far end then carry 10/19 = 0.53, like
+one-flit packets, and packets whose destination is the far end, whose heads need
+no table there, carry 10/18 = 0.56. The network tests ``back_to_back``
 (one-flit packets at L = 4 and L = 6) and ``lane_rate_adaptive_l4``,
 ``lane_rate_adaptive_l6`` and ``lane_rate_escape_l6`` (``make test-net``)
 measure these rates.
@@ -284,8 +293,9 @@ under Link faults.
 A port ignores flits and credits on its link until ``link_up`` has been high for
 more than ``LinkHoldCycles`` cycles without a break, and it sends flits and
 credits only ``LinkSettleCycles`` cycles after that. With the defaults, a link
-whose ``link_up`` is first high in cycle 0 receives from cycle 33 and sends from
-cycle 49. A low ``link_up`` or enable stops both from the next cycle. The
+whose ``link_up`` is first high in cycle 0 receives from cycle 33 and counts as
+sending (``LINK_STATUS``) from cycle 49, and its first credit pulse is on the
+pins in cycle 50. A low ``link_up`` or enable stops both from the next cycle. The
 hold outlasts the skew plus the link latency, so stale traffic from before a
 drop is never counted, and the settle time outlasts the skew, so the far end is
 always listening before our first credit arrives.
@@ -399,7 +409,8 @@ conditions clear the counter. When it has reached the threshold and the head get
 no grant in that cycle, an adaptive head is recovered, and an escape or control
 head is ejected with the timeout cause. Any output lane the head had been
 allocated is released, and the counter clears. With a threshold of *T*, a head
-blocked from cycle *c* on is taken in cycle *c* + *T*. A head never leaves on
+that is on the input pins in cycle *a* and is never granted is taken in cycle
+*a* + *T* + 2, or *a* + *T* + 3 when it needs a table lookup. A head never leaves on
 one lane while its packet is recovered onto another. A threshold of 0 disables
 both recovery and the timeout.
 
@@ -425,9 +436,11 @@ Link faults
 
 A link drop cuts the packets that cross it. The router closes each packet cut
 on its side of the link, and a packet therefore always ends with a tail,
-poisoned when flits were lost. What it discards is counted. A network port stops receiving and sending
-in the cycle after ``link_up`` falls. Port 0 does the same in the cycle after
-``CTRL.enable`` clears.
+poisoned when flits were lost. What it discards is counted. A network port
+stops receiving and sending in the cycle after ``link_up`` falls. Port 0 does
+the same in the cycle after ``CTRL.enable`` clears, but egress goes on
+presenting the whole packets already in its buffers, because AXI4-Stream keeps
+a presented beat until it is taken.
 
 Receive side
 ~~~~~~~~~~~~
@@ -566,7 +579,9 @@ poisoned tail and the rest of the packet is dropped (bad injection). Beats
 without ``first`` outside a packet are dropped up to TLAST and counted once as a
 bad injection, so the remainder of a packet interrupted by a router reset is
 discarded. A ``first`` beat while a packet is open closes the open packet with a
-poisoned tail before it starts the new one, and counts a bad injection.
+poisoned tail before it starts the new one, and counts a bad injection. The
+data of that tail is undefined, because the packet is discarded at its
+destination.
 
 A packet from port 0 requests an output only once its tail is in the local input
 buffer, so a sender that pauses in mid-packet holds nothing outside its own node.
@@ -917,7 +932,8 @@ look at them.
      - ``TABLE_ADDR``
      - RW
      - 0
-     - [11:0] entry index (destination node), [16] bank
+     - [11:0] entry index (destination node), [16] bank. Reads give the
+       current index, which ``TABLE_DATA`` writes increment
    * - 0x034
      - ``TABLE_DATA``
      - RW
@@ -927,7 +943,8 @@ look at them.
      - ``BITMAP_ADDR``
      - RW
      - 0
-     - [6:0] bitmap word
+     - [6:0] bitmap word. Reads give the current word, which ``BITMAP_DATA``
+       writes increment
    * - 0x03C
      - ``BITMAP_DATA``
      - RW
@@ -1286,14 +1303,15 @@ written with 1, and a drop in the cycle of that write sets it again.
 registered, and follows them one cycle later. The event and mailbox bits of ``IRQ_STATUS`` are
 levels that follow their FIFOs. The error bit is set two cycles after an event
 FIFO drop, a link protocol error or a refused ``BANK_CMD`` write, and stays set
-until it is written with 1. A new error wins over a clearing write in the same
-cycle.
+until it is written with 1. A new error wins over a clearing write: for an
+error in cycle *t* the bit reads 1 from cycle *t*\ +2, and a clearing write
+with access cycle *t*\ +1 leaves it set.
 
 Enable and reset
 ----------------
 
-While ``CTRL.enable`` is low the router sends nothing, advertises no credits,
-holds TREADY low and drives ``net_ready_o`` low, so the link layer keeps every
+While ``CTRL.enable`` is low the router sends nothing on its links, advertises
+no credits, holds TREADY low and drives ``net_ready_o`` low, so the link layer keeps every
 link down. Arm and commit are refused, and mailbox sends are refused. Setting
 enable starts each link's hold and settle timing. ``net_ready_o`` is driven by
 the enable bit directly. It rises in cycle *w*\ +1 after a ``CTRL`` write with

@@ -22,7 +22,9 @@ does the link go down. Both ends then drop ``link_up``, and the router's own
 link-fault handling takes over.
 
 Everything runs on the router's clock (533 MHz at the ASAP7 slow corner) with
-one asynchronous active-low reset. The router's side of these rules is in the
+one active-low reset that clears the flops asynchronously and is asserted and
+released on a clock edge, within the input budget that the timing constraints
+give it. The router's side of these rules is in the
 Kolwezi-RTR interface specification, sections "Ports", "Flits", "Credits and
 link state" and "Link faults". The internals are in the Kolwezi-RTR link layer
 microarchitecture.
@@ -1160,7 +1162,7 @@ low, no flit, no credit pulse and PREADY low. An APB access whose setup phase
 is in the first cycle after reset completes normally. A reset of one end
 alone sends nothing, so the partner sees every lane lose its valid and goes
 Down (lanes lost) if the link was up. The reset end's router sees
-``link_up_o`` low from the start of the reset. The link trains again once the
+``link_up_o`` low from the first cycle of the reset. The link trains again once the
 reset end is enabled. If the partner's first training times out before that,
 it goes Down (training failed) and tries again after its back-off.
 

@@ -120,7 +120,7 @@ simulator with fixed seeds, on 4x4x1 (z links absent) or 4x4x4 as stated.
 | Epoch switch without a fault, under traffic (4x4x1) | no loss, no port stalled over 64 cycles | nothing lost, longest ingress stall 0 cycles, longest head wait at a hop 12 cycles, change done in 178 cycles | `make test-net` (`epoch_switch`) |
 | Back-to-back one-flit packets on one lane | 1 flit/cycle | 1 flit/cycle on 4-cycle links, 0.90 on 6-cycle links (credit loop 2L + 6 = 18 cycles for 16 slots) | `make test-net` (`back_to_back`) |
 | One adaptive lane, 9-flit packets, one hop | 16 flits per credit loop | 1.000 flits/cycle on 4-cycle links, 0.900 on 6-cycle links | `make test-net` (`lane_rate_adaptive_l4`, `lane_rate_adaptive_l6`) |
-| One escape lane, 5-flit packets, one hop, 6-cycle links | 10 flits per credit loop (design review R12) | 0.556 flits/cycle | `make test-net` (`lane_rate_escape_l6`) |
+| One escape lane, 5-flit packets, one hop to the far end as their destination (no table lookup there), 6-cycle links | 10 flits per credit loop (design review R12) | 0.556 flits/cycle | `make test-net` (`lane_rate_escape_l6`) |
 | Waiting adaptive head whose only live output drops while another minimal link is up | leaves by the live link, well before the threshold | left on Y+ 6 cycles after X+ dropped (threshold 1,000) | `make test-net` (`reroute_waiting_head`) |
 | Region head whose detour set lost its last live port, recovery off (threshold 0) | leaves when a port of its set comes back or new tables give it one | left 57 cycles after Y+ came back (bound 59: hold, settle, credit return); left 7 cycles after the commit of new tables while Y+ stayed down (bound 10) | `make test-net` (`region_head_link_back`, `region_head_commit`) |
 | Adaptive packet holding an output lane under saturating escape traffic through its input | finishes, wait bounded | longest gap between its flits 3 cycles (bound 18) | `make test-net` (`adaptive_under_escape`) |
