@@ -1083,7 +1083,9 @@ Counters
 
 Counter i is at 0x100 + 4i and counts bit i of ``kz_ll_events_t``. Counters
 are 32 bits, WC, reset to 0 and saturate. An event reaches its counter at most
-two cycles after it shows at the pins. A clearing write in the cycle in which
+two cycles after it shows at the pins, and a link flit sent (``NAK_SENT``,
+``REPLAY_NAK``) shows there with its last chunk, so a flit cut short by a
+retrain or a down is not counted. A clearing write in the cycle in which
 an event is counted leaves the counter at 1, so no event is lost.
 
 .. list-table::

@@ -136,7 +136,10 @@ Transmitter
    * - ``hold_q``
      - the forward register, a copy of ``router_flit_i`` from every cycle
    * - ``body_q``
-     - the flit register without its header: data or idle, seq, payload
+     - the flit register without its header: data or idle, NAK replay, seq,
+       payload
+   * - ``lanes_nak_replay_q``, ``lanes_nak_q``
+     - NAK replay and NAK of the flit on the lanes
    * - ``ack_q``, ``nak_q``, ``credit_q``
      - header registers: ``rx_expect``, the pending NAK, the credit running
        counts
@@ -170,7 +173,8 @@ router flit is next in order in a load cycle, it goes straight into the body
 
 The marks are set by a NAK over the numbers that are still in
 [``tx_ack``, ``tx_send``) after the ack of the same link flit, and by the
-timer on ``tx_ack``. A mark is cleared when its flit is loaded as a replay,
+timer on ``tx_ack``. A mark is cleared when its flit is loaded as a replay
+(a NAK that names the flit in the cycle of that load is served by the load),
 when the ack frees its slot and when the slot is written again. Resume and
 link reset clear all marks. Because freed slots lose their marks, every mark
 lies in the window, and the oldest mark is simply the lowest marked slot at or
@@ -186,6 +190,10 @@ clears it and the count. When it expires, it marks ``tx_ack`` and adds one to
 ``replay_count_q``, or, with the count at ``REPLAY_LIMIT``, raises the replay
 limit to the controller and clears the count. ``timer_mark_q`` tells a
 replay caused by the timer alone from one a NAK asked for, for ``REPLAY_NAK``.
+A NAK that names ``tx_ack`` in the cycle its timer replay is loaded is served
+by that load, so the flit is sent once and counted in ``REPLAY_NAK``.
+``REPLAY_NAK`` and ``NAK_SENT`` count a flit when its last chunk goes to the
+lane registers, so a flit cut short by a retrain or a down is not counted.
 
 A resume in the first Active cycle sets ``tx_ack`` and ``tx_send`` to the
 partner's expected number when it lies in [``tx_ack``, ``tx_next``], clears
@@ -507,17 +515,17 @@ Synthesis
    * - Figure
      - Value
    * - worst setup slack, ideal clocks
-     - +58.5 ps
+     - +34.1 ps
    * - total negative slack
      - 0 ps
    * - cells
-     - 14,259
+     - 14,232
    * - registers
-     - 2,416
+     - 2,419
    * - macros
      - 6
    * - area
-     - 2,631 um2
+     - 2,627 um2
 
 .. list-table::
    :header-rows: 1
@@ -526,7 +534,7 @@ Synthesis
    * - Unit
      - Registers
    * - ``u_tx``
-     - 383
+     - 386
    * - ``u_rx``
      - 400
    * - ``u_lane_tx``
@@ -538,9 +546,8 @@ Synthesis
    * - ``u_regs``
      - 833
 
-The worst path is in the transmitter, from ``tx_ack_q`` through the replay
-timer's bookkeeping into ``timer_mark_q``, 22 cells deep. The same report
-gives a layout estimate, with wires from a rough placement, the clock tree and
-port buffers, of 1 ps slack. The routed layout of ``make pnr-link``, timed
+The worst path is in the transmitter, from ``tx_next_q`` through the pick into
+``pick_q``, 23 cells deep. The same report gives a layout estimate, with wires
+from a rough placement, the clock tree and port buffers, of 12 ps slack. The routed layout of ``make pnr-link``, timed
 after extraction, has +349.3 ps at the slow corner, on a path from the
 controller's ``own_lanes_q`` into the receiver's ``nak_req_q``.

@@ -57,6 +57,7 @@ module kz_link
   // Transmitter
   kz_ll_flit_t tx_flit;
   logic flit_take;
+  logic flit_done;
   logic nak_sent;
   logic nak_received;
   logic replay_nak;
@@ -120,6 +121,7 @@ module kz_link
     .rx_expect_i    (rx_expect),
     .nak_req_i      (nak_req),
     .flit_take_i    (flit_take),
+    .flit_done_i    (flit_done),
     .settings_i     (settings),
     .flit_o         (tx_flit),
     .resume_error_o (resume_error),
@@ -143,6 +145,7 @@ module kz_link
     .rst_ni      (rst_ni),
     .flit_i      (tx_flit),
     .flit_take_o (flit_take),
+    .flit_done_o (flit_done),
     .flits_i     (send_flits),
     .sets_i      (send_sets),
     .down_i      (send_down),

@@ -626,15 +626,25 @@ module kz_ll_ctrl
   assign tx_width_o   = tx_width_q;
   assign tx_lanes_o   = tx_lanes_q;
 
+  // Training sets. Spare sets carry only their kind and lane.
+  logic sending_test;
+  logic sending_config;
+
+  assign sending_test   = is_test(state_q);
+  assign sending_config = is_config(state_q) || resume_q;
+
   always_comb begin
-    set_fields_o = '0;
-    set_fields_o.kind = is_test(state_q) ? SetTest
-                      : (is_config(state_q) || resume_q) ? SetConfig : SetSpare;
-    set_fields_o.retrain = is_retrain(state_q) || (resume_q && resumed_retrain_q);
-    set_fields_o.flag = (is_config(state_q) && flag_q) || resume_q;
-    set_fields_o.ready = router_ready_i;
-    set_fields_o.expect_seq = rx_expect_i;
-    set_fields_o.good = own_mask_q;
+    set_fields_o      = '0;
+    set_fields_o.kind = sending_test ? SetTest : sending_config ? SetConfig : SetSpare;
+    if (sending_test || sending_config) begin
+      set_fields_o.retrain    = is_retrain(state_q) || (resume_q && resumed_retrain_q);
+      set_fields_o.ready      = router_ready_i;
+      set_fields_o.expect_seq = rx_expect_i;
+    end
+    if (sending_config) begin
+      set_fields_o.flag = flag_q || resume_q;
+      set_fields_o.good = own_mask_q;
+    end
   end
 
   assign testing_o  = is_test(state_q);
@@ -673,6 +683,8 @@ module kz_ll_ctrl
     endcase
   endfunction
 
+  localparam kz_ll_set_fields_t SpareFields = '{kind: SetSpare, default: '0};
+
   a_legal_arc : assert property (@(posedge clk_i) disable iff (!rst_ni)
     state_q != state_d |-> legal_arc(state_q, state_d));
   a_link_up_states : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -695,6 +707,10 @@ module kz_ll_ctrl
       && (rx_lanes_q & ~own_mask_q) == '0 && rx_width_q == width_of(rx_lanes_q));
   a_config_has_lanes : assert property (@(posedge clk_i) disable iff (!rst_ni)
     is_config(state_q) |-> own_mask_q != '0);
+  a_test_fields : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    set_fields_o.kind == SetTest |-> set_fields_o.good == '0 && !set_fields_o.flag);
+  a_spare_fields : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    set_fields_o.kind == SetSpare |-> set_fields_o == SpareFields);
 `endif
 
 endmodule

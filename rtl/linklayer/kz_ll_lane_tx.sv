@@ -22,6 +22,7 @@ module kz_ll_lane_tx
   // Transmitter
   input  flit_t             flit_i,
   output logic              flit_take_o,
+  output logic              flit_done_o,
   // Controller
   input  logic              flits_i,
   input  logic              sets_i,
@@ -90,6 +91,7 @@ module kz_ll_lane_tx
   end
 
   assign flit_take_o = flits_i && phase_q == '0;
+  assign flit_done_o = flits_i && last_chunk;
 
   // Lane map
   for (genvar lane = 0; lane < NumPhyLanes; lane++) begin : g_map

@@ -30,6 +30,7 @@ module kz_ll_tx
   input  seq_t                      rx_expect_i,
   input  kz_ll_nak_t                nak_req_i,
   input  logic                      flit_take_i,
+  input  logic                      flit_done_i,
   input  kz_ll_settings_t           settings_i,
   output kz_ll_flit_t               flit_o,
   output logic                      resume_error_o,
@@ -67,6 +68,7 @@ module kz_ll_tx
   // Data part of the flit register, the header fields have registers of their own
   typedef struct packed {
     logic     data;
+    logic     nak_replay;
     seq_t     seq;
     payload_t payload;
   } body_t;
@@ -151,6 +153,10 @@ module kz_ll_tx
   logic           limit_reached;
   logic           nak_marks_ack;
   logic           replay_for_nak;
+  logic           lanes_nak_replay_q;
+  logic           lanes_nak_q;
+  logic           sending_nak_replay;
+  logic           sending_nak;
 
   logic           resume_error_q;
   logic           replay_limit_q;
@@ -230,8 +236,10 @@ module kz_ll_tx
     seq_t nak_start;
     nak_start = seq_distance(tx_ack_q, peer_i.nak.first);
     for (int unsigned slot = 0; slot < Depth; slot++) begin
-      seq_t offset;
-      offset = seq_t'(slot_t'(slot) - ack_slot);
+      slot_t slot_offset;
+      seq_t  offset;
+      slot_offset = slot_t'(slot) - ack_slot;
+      offset = seq_t'(slot_offset);
       freed_mask[slot] = ack_accepted && offset < seq_distance(tx_ack_q, peer_i.ack);
       nak_mask[slot] = peer_i.valid && peer_i.nak.valid && offset < sent_count &&
         seq_distance(nak_start, offset) <= seq_t'(peer_i.nak.count_minus_one);
@@ -259,8 +267,8 @@ module kz_ll_tx
     end
   end
 
-  // Replay marks. Sending a flit clears its mark even when a NAK names it
-  // again in the same cycle, because it is on its way.
+  // Replay marks. Loading a replay clears its mark even when a NAK names it in
+  // the same cycle, because that load serves the NAK.
   always_comb begin
     mark_d = (mark_q | nak_mask) & ~freed_mask;
     if (timer_mark) begin
@@ -285,9 +293,11 @@ module kz_ll_tx
     end
   end
 
-  // Whether the mark on tx_ack came from the timer alone, for the counters
+  // Whether the mark on tx_ack came from the timer alone, for the counters. A
+  // NAK that names the flit in the cycle of its load is served by that load.
   assign nak_marks_ack = nak_mask[ack_slot];
-  assign replay_for_nak = load_replay && !(timer_mark_q && pick_q.seq == tx_ack_q);
+  assign replay_for_nak = load_replay &&
+      (!(timer_mark_q && pick_q.seq == tx_ack_q) || (nak_marks_ack && !progress));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -360,13 +370,13 @@ module kz_ll_tx
   always_comb begin
     body_d = body_q;
     if (link_reset_i || resume) begin
-      body_d = '{data: 1'b0, seq: tx_send_d, payload: '0};
+      body_d = '{data: 1'b0, nak_replay: 1'b0, seq: tx_send_d, payload: '0};
     end else if (load_pick) begin
-      body_d = '{data: 1'b1, seq: pick_q.seq, payload: pick_payload};
+      body_d = '{data: 1'b1, nak_replay: replay_for_nak, seq: pick_q.seq, payload: pick_payload};
     end else if (bypass) begin
-      body_d = '{data: 1'b1, seq: tx_next_q, payload: router_payload};
+      body_d = '{data: 1'b1, nak_replay: 1'b0, seq: tx_next_q, payload: router_payload};
     end else if (load || !body_q.data) begin
-      body_d = '{data: 1'b0, seq: tx_send_d, payload: '0};
+      body_d = '{data: 1'b0, nak_replay: 1'b0, seq: tx_send_d, payload: '0};
     end
   end
 
@@ -433,6 +443,21 @@ module kz_ll_tx
     flit_o.crc = flit_crc;
   end
 
+  // Flit on the lanes. At x2 and x1 its last chunk leaves after the take, and
+  // only then does it count as sent.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lanes_nak_replay_q <= 1'b0;
+      lanes_nak_q        <= 1'b0;
+    end else if (flit_take_i) begin
+      lanes_nak_replay_q <= body_q.data && body_q.nak_replay;
+      lanes_nak_q        <= nak_q.valid;
+    end
+  end
+
+  assign sending_nak_replay = flit_take_i ? body_q.data && body_q.nak_replay : lanes_nak_replay_q;
+  assign sending_nak = flit_take_i ? nak_q.valid : lanes_nak_q;
+
   // Events and results
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -446,9 +471,9 @@ module kz_ll_tx
     end else begin
       resume_error_q <= resume_i && !resume_in_range && !link_reset_i;
       replay_limit_q <= timer_expired && limit_reached && !link_reset_i;
-      nak_sent_q     <= flit_take_i && nak_q.valid;
+      nak_sent_q     <= flit_done_i && sending_nak;
       nak_received_q <= peer_i.valid && peer_i.nak.valid;
-      replay_nak_q   <= replay_for_nak;
+      replay_nak_q   <= flit_done_i && sending_nak_replay;
       replay_timer_q <= timer_mark;
       flit_sent_q    <= router_write;
     end
@@ -456,9 +481,11 @@ module kz_ll_tx
 
   assign resume_error_o = resume_error_q;
   assign replay_limit_o = replay_limit_q;
-  assign nak_sent_o = nak_sent_q;
+  // A down set replaces the chunks in the cycle the controller decides to go
+  // down, so the link reset that follows withdraws a flit counted in it
+  assign nak_sent_o = nak_sent_q && !link_reset_i;
   assign nak_received_o = nak_received_q;
-  assign replay_nak_o = replay_nak_q;
+  assign replay_nak_o = replay_nak_q && !link_reset_i;
   assign replay_timer_o = replay_timer_q;
   assign flit_sent_o = flit_sent_q;
   assign tx_next_o = tx_next_q;
@@ -514,6 +541,46 @@ module kz_ll_tx
   a_idle_seq_next :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !body_q.data |-> body_q.seq == tx_send_q);
+  a_nak_replay_is_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) body_q.nak_replay |-> body_q.data);
+
+  // Freed and NAKed slots, found by walking the window's numbers
+  slot_mask_t freed_expected;
+  slot_mask_t nak_expected;
+  slot_mask_t nak_kept;
+
+  always_comb begin
+    freed_expected = '0;
+    nak_expected   = '0;
+    for (int unsigned index = 0; index < Depth; index++) begin
+      seq_t  number;
+      slot_t slot;
+      logic  named;
+      number = tx_ack_q + seq_t'(index);
+      slot   = number[SlotWidth-1:0];
+      named  = seq_distance(peer_i.nak.first, number) <= seq_t'(peer_i.nak.count_minus_one);
+      freed_expected[slot] = ack_accepted && seq_t'(index) < seq_distance(tx_ack_q, peer_i.ack);
+      nak_expected[slot] = peer_i.valid && peer_i.nak.valid && seq_t'(index) < sent_count &&
+        !freed_expected[slot] && named;
+    end
+  end
+
+  always_comb begin
+    nak_kept = mark_q;
+    if (body_q.data && body_q.nak_replay) begin
+      nak_kept[body_q.seq[SlotWidth-1:0]] = 1'b1;
+    end
+  end
+
+  a_freed_below_ack :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) freed_mask == freed_expected);
+  a_nak_marks_named :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (nak_mask & ~freed_mask) == nak_expected);
+  // A NAKed flit stays marked unless the flit register took it as a NAK replay
+  a_nak_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !link_reset_i && !resume |=> ($past(nak_mask & ~freed_mask) & ~nak_kept) == '0);
 
   // Window and payloads as the partner and the router see them
   payload_t written_q[SeqSpace];
@@ -521,6 +588,21 @@ module kz_ll_tx
   logic     sending;
 
   assign sending = flit_take_i && body_q.data;
+
+  // Resends whose last chunk has left the lanes
+  logic lanes_resend_q;
+  logic resend_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lanes_resend_q <= 1'b0;
+    end else if (flit_take_i) begin
+      lanes_resend_q <= sending && body_q.seq != sent_top_q;
+    end
+  end
+
+  assign resend_done = flit_done_i &&
+      (flit_take_i ? sending && body_q.seq != sent_top_q : lanes_resend_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -554,6 +636,9 @@ module kz_ll_tx
   a_sent_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sending |-> seq_distance(body_q.seq, sent_top_q) < seq_t'(Window));
+  a_replay_nak_on_lanes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    replay_nak_o |-> $past(resend_done) && !link_reset_i);
   a_counts_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !link_reset_i && link_up_i |=>
