@@ -455,6 +455,13 @@ complete with the poisoned tail. The packet then moves on like any other and is
 discarded whole at its destination's egress. Flits of the cut packet that
 arrive after the port receives again are link protocol errors.
 
+Egress closes the packets that port 0 was delivering in the same way. In the
+cycle after port 0 stops, an egress lane whose packet has no tail yet marks its
+last buffered flit as a poisoned tail, so the packet is discarded whole at
+egress and counted in ``CNT_POISON``, and its slots come back as credits. The
+rest of it is drained at port 0's output. The next packet on the lane is
+presented alone.
+
 Transmit side
 ~~~~~~~~~~~~~
 
@@ -519,6 +526,10 @@ The table lists what a drop loses and where it is counted.
    * - packet being sent
      - its remaining flits are discarded
      - ``CNT_DRAIN`` and ``CNT_DRAIN_FLIT``
+   * - packet being ejected when ``CTRL.enable`` clears
+     - its buffered flits are discarded at egress and the rest drained at
+       port 0's output
+     - ``CNT_POISON``, ``CNT_DRAIN`` and ``CNT_DRAIN_FLIT``
    * - head allocated to the port, or left with no candidate port that is
        sending, but not switched
      - routed again, nothing lost

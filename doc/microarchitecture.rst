@@ -938,7 +938,7 @@ register then empties and the flit goes within two cycles. A reinjected head pul
 Egress
 ~~~~~~
 
-``kz_local_egress`` keeps a flit FIFO for the adaptive and the escape lane (16
+``kz_local_egress`` keeps a flit buffer for the adaptive and the escape lane (16
 and 10 deep) and a second FIFO with one entry per buffered packet, which records
 whether any of its flits was poisoned. A lane with a complete packet is ready. A
 round-robin pick between the ready lanes chooses the next packet when the stream
@@ -950,6 +950,13 @@ without TVALID, and ``poison_drop`` pulses as its tail goes. The lanes return
 credits to port 0 like input lanes, starting with their free slots when the
 router is enabled. Elaboration stops when an egress lane is shallower than a
 whole packet.
+
+Each lane also tracks whether its last packet is open. In the first cycle in
+which the registered enable is low, it marks the last buffered flit of that
+packet as the tail and pushes a poisoned entry for it, so the packet is dropped
+like any poisoned one. Port 0 sends nothing in that cycle, so the mark never
+meets a write. The flit buffer is kept in the module rather than in
+``kz_fifo``, because the close rewrites an entry already buffered.
 
 ``kz_local_if`` splits port 0's output register by lane. Control-lane flits go
 to the mailbox (``mbox_rx_flit_o``) and the others to egress, and the control
@@ -1093,8 +1100,10 @@ all simulations.
        throttle gap kept during an epoch change, mailbox flit one control flit,
        taken only in a cycle without a write and within two cycles
    * - ``kz_local_egress``
-     - lane code legal, head framing, AXI4-Stream hold rules, no gap inside a
-       packet, one lane at a time, credits within the depth, no control flit
+     - lane code legal, head framing per lane, AXI4-Stream hold rules, TUSER
+       first only outside a packet, no gap inside a packet, one lane at a time,
+       no flit while port 0 is stopped, open packet closed after a stop, credits
+       plus buffered and outstanding flits equal the depth, no control flit
    * - ``kz_regs``
      - APB4 protocol, PSLVERR only on completion, wait states only for
        controller operations, request is a pulse, legal radices, mailbox

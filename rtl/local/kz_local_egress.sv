@@ -4,9 +4,10 @@
 // counted as ready once its tail is in the buffer. A round-robin pick among the
 // lanes with a ready packet chooses the next packet, which then streams whole on
 // AXI4-Stream. A packet that carried poison on any flit is popped one flit per
-// cycle without TVALID and counted. Each lane returns credits like an input port,
-// starting with its free slots when the router is enabled. Only the adaptive and
-// escape lanes are built, because control-lane flits go to the mailbox.
+// cycle without TVALID and counted, and a packet cut when port 0 stops is closed
+// as such a packet. Each lane returns credits like an input port, starting with
+// its free slots when the router is enabled. Only the adaptive and escape lanes
+// are built, because control-lane flits go to the mailbox.
 module kz_local_egress
   import kz_pkg::*;
 #(
@@ -97,6 +98,7 @@ module kz_local_egress
     end else begin : g_built
       localparam int unsigned Depth = lane_depth(l);
       localparam int unsigned LaneCountWidth = $clog2(Depth + 1);
+      localparam int unsigned PtrWidth = $clog2(Depth);
 
       // Nothing leaves before its tail, so a lane must hold a whole packet
       if (Depth < MaxPacketFlits) begin : g_too_shallow
@@ -104,9 +106,17 @@ module kz_local_egress
       end
 
       logic                              push;
+      logic                              close;
+      logic                              open_q;
       logic                              poison_seen_q;
       egress_flit_t                      wdata;
       logic                              packet_poisoned;
+      egress_flit_t [         Depth-1:0] slot_q;
+      logic         [      PtrWidth-1:0] write_ptr_q;
+      logic         [      PtrWidth-1:0] read_ptr_q;
+      logic         [      PtrWidth-1:0] write_next;
+      logic         [      PtrWidth-1:0] read_next;
+      logic         [      PtrWidth-1:0] last_ptr;
       logic         [LaneCountWidth-1:0] flit_count;
       logic         [LaneCountWidth-1:0] packet_count;
       logic                              packets_empty;
@@ -119,25 +129,42 @@ module kz_local_egress
       assign wdata.data      = flit_i.data;
       assign packet_poisoned = poison_seen_q || flit_i.poison;
 
-      // Flits, whose fill the credits bound, so full and empty stay open
-      /* verilator lint_off PINCONNECTEMPTY */
-      kz_fifo #(
-        .Depth (Depth),
-        .data_t(egress_flit_t)
-      ) u_flits (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .push_i (push),
-        .wdata_i(wdata),
-        .pop_i  (pop[l]),
-        .rdata_o(front[l]),
-        .empty_o(),
-        .full_o (),
-        .count_o(flit_count)
-      );
-      /* verilator lint_on PINCONNECTEMPTY */
+      // A packet still open when port 0 stops, in the cycle after enable clears, never gets
+      // the rest of its flits, because port 0 drains them. Nothing of it has left, so its last
+      // flit is marked as the tail and the packet is dropped as a poisoned one.
+      assign close           = !enable_q && open_q;
 
-      // One entry per packet whose tail is buffered
+      // Flit storage, whose fill the credits bound
+      assign write_next      = (write_ptr_q == PtrWidth'(Depth - 1)) ? '0 : write_ptr_q + 1'b1;
+      assign read_next       = (read_ptr_q == PtrWidth'(Depth - 1)) ? '0 : read_ptr_q + 1'b1;
+      assign last_ptr        = (write_ptr_q == '0) ? PtrWidth'(Depth - 1) : write_ptr_q - 1'b1;
+      assign front[l]        = slot_q[read_ptr_q];
+
+      always_ff @(posedge clk_i) begin
+        if (push) begin
+          slot_q[write_ptr_q] <= wdata;
+        end else if (close) begin
+          slot_q[last_ptr].tail <= 1'b1;
+        end
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          write_ptr_q <= '0;
+          read_ptr_q  <= '0;
+          flit_count  <= '0;
+        end else begin
+          if (push) begin
+            write_ptr_q <= write_next;
+          end
+          if (pop[l]) begin
+            read_ptr_q <= read_next;
+          end
+          flit_count <= flit_count + LaneCountWidth'(push) - LaneCountWidth'(pop[l]);
+        end
+      end
+
+      // One entry per packet whose tail is buffered or that was closed
       /* verilator lint_off PINCONNECTEMPTY */
       kz_fifo #(
         .Depth (Depth),
@@ -145,8 +172,8 @@ module kz_local_egress
       ) u_packets (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .push_i (push && flit_i.tail),
-        .wdata_i(packet_poisoned),
+        .push_i ((push && flit_i.tail) || close),
+        .wdata_i(packet_poisoned || close),
         .pop_i  (pop[l] && front[l].tail),
         .rdata_o(front_poisoned[l]),
         .empty_o(packets_empty),
@@ -155,22 +182,26 @@ module kz_local_egress
       );
       /* verilator lint_on PINCONNECTEMPTY */
 
+      // Open packet
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
+          open_q        <= 1'b0;
+          poison_seen_q <= 1'b0;
+        end else if (close) begin
+          open_q        <= 1'b0;
           poison_seen_q <= 1'b0;
         end else if (push) begin
+          open_q        <= !flit_i.tail;
           poison_seen_q <= packet_poisoned && !flit_i.tail;
         end
       end
 
       // A lane whose last ready packet leaves in this cycle is not offered again
-      assign ready[l] = (tail_taken && lane_q[l]) ? (int'(packet_count) > 1) : !packets_empty;
+      assign ready[l]  = (tail_taken && lane_q[l]) ? (int'(packet_count) > 1) : !packets_empty;
 
-      // Pending credits, loaded with the free slots when the router is enabled. A body flit
-      // granted in the cycle the router was disabled can arrive just then, so the load leaves
-      // out a flit arriving in that cycle.
-      assign free_next = LaneCountWidth'(Depth) - flit_count - LaneCountWidth'(push) +
-        LaneCountWidth'(pop[l]);
+      // Pending credits, loaded with the free slots when the router is enabled. Port 0 sends
+      // nothing in that cycle, so only a pop changes the fill.
+      assign free_next = LaneCountWidth'(Depth) - flit_count + LaneCountWidth'(pop[l]);
       assign credit[l] = enable && (pending_q != '0);
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -276,20 +307,18 @@ module kz_local_egress
   // Assertions
   // verilog_format: off
 `ifndef SYNTHESIS
-  logic [NumLanes-1:0] check_open_q;
+  logic check_axis_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      check_open_q <= '0;
-    end else if (flit_i.valid) begin
-      check_open_q[flit_i.lane] <= !flit_i.tail;
+      check_axis_open_q <= 1'b0;
+    end else if (req_o.tvalid && rsp_i.tready) begin
+      check_axis_open_q <= !req_o.tlast;
     end
   end
 
   a_lane_legal : assert property (@(posedge clk_i) disable iff (!rst_ni)
     flit_i.valid |-> flit_i.lane != LaneWidth'(NumLanes));
-  a_head_outside_packet : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    flit_i.valid |-> flit_i.head == !check_open_q[flit_i.lane]);
   a_axis_valid_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
     req_o.tvalid && !rsp_i.tready |=> req_o.tvalid);
   a_axis_data_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -299,15 +328,45 @@ module kz_local_egress
     req_o.tvalid && rsp_i.tready && !req_o.tlast |=> req_o.tvalid);
   a_lane_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
     $onehot0(lane_q));
+  a_first_outside_packet : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_o.tvalid |-> req_o.tuser.first == !check_axis_open_q);
 
   a_no_control_flit : assert property (@(posedge clk_i) disable iff (!rst_ni)
     flit_i.valid |-> flit_i.lane != LaneControl);
+  a_stopped_no_flit : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !enable_q |-> !flit_i.valid);
 
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane_check
     if (l != int'(LaneControl)) begin : g_built
+      localparam int unsigned Depth = lane_depth(l);
+
+      // Credits sent and not yet used by a flit, lost with port 0's counters on a disable
+      int check_outstanding_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          check_outstanding_q <= 0;
+        end else if (!enable) begin
+          check_outstanding_q <= 0;
+        end else begin
+          check_outstanding_q <= check_outstanding_q + int'(credit[l]) -
+            int'(g_lane[l].g_built.push);
+        end
+      end
+
+      a_head_outside_packet : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_lane[l].g_built.push |-> flit_i.head == !g_lane[l].g_built.open_q);
+      a_flit_with_credit : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_lane[l].g_built.push |-> check_outstanding_q != 0);
       a_credit_conserved : assert property (@(posedge clk_i) disable iff (!rst_ni)
-        enable |-> int'(g_lane[l].g_built.pending_q) + int'(g_lane[l].g_built.flit_count) <=
-          int'(lane_depth(l)));
+        enable && enable_q |-> int'(g_lane[l].g_built.pending_q) +
+          int'(g_lane[l].g_built.flit_count) + check_outstanding_q == int'(Depth));
+      a_credit_in_depth : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        int'(g_lane[l].g_built.pending_q) + int'(g_lane[l].g_built.flit_count) <= int'(Depth));
+      a_closed_when_stopped : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !enable_q |=> !g_lane[l].g_built.open_q);
+      a_packets_in_flits : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        g_lane[l].g_built.packet_count <= g_lane[l].g_built.flit_count);
       a_current_ready : assert property (@(posedge clk_i) disable iff (!rst_ni)
         lane_q[l] |-> !g_lane[l].g_built.packets_empty);
     end
