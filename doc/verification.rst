@@ -180,8 +180,10 @@ test ``X`` on that build, and ``X_3d`` runs it on 4x4x4.
      - ``control_messages``, ``norelay_control_messages``, ``irq_service``,
        ``norelay_irq_service``
      - ``control_messages_3d``, ``norelay_control_messages_long``
-   * - Local interface: backpressure, throttling, reinjection
-     - ``egress_backpressure``, ``epoch_throttle``, ``reinject_load``
+   * - Local interface: backpressure, throttling, reinjection, a packet cut
+       in egress by a disable (adaptive lane only)
+     - ``egress_backpressure``, ``epoch_throttle``, ``reinject_load``,
+       ``egress_disable``, ``egress_disable_hang``
      - ``epoch_throttle_3d``, ``reinject_load_3d``, ``reinject_load_heavy``
    * - Bank commands in every state, mailbox and event FIFO limits, recovery
        by the hop budget

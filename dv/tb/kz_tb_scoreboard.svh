@@ -907,6 +907,20 @@ class kz_tb_scoreboard;
     if (head_lost) fates[id].vanished = 1;
   endfunction
 
+  // Port 0 stopped while the packet's head was in an egress buffer and `rest` of its flits,
+  // tail included, still waited in an input lane. The rest is drained at port 0, and the part
+  // in the buffer is closed as a poisoned packet and discarded there.
+  function void cut_at_egress(int unsigned id, int rest);
+    int node;
+    if (!packets.exists(id)) return;
+    node = packets[id].at_node;
+    mark_broken(id, 1'b1);
+    drains++;
+    expect_count(node, ExpectDrain, 1, 1);
+    expect_count(node, ExpectDrainFlit, rest, rest);
+    expect_count(node, ExpectPoison, 1, 1);
+  endfunction
+
   // Shown after link_up fell: the router discards it and counts it as drained
   function void on_grace_flit(int index, int port, kz_pkg::kz_flit_t flit, int unsigned cycle);
     int link_end = end_of(index, port);

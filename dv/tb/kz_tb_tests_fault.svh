@@ -11,7 +11,7 @@ class kz_tb_tests_fault extends kz_tb_tests;
   static function bit has(string name);
     return name inside {"fault_drop", "fault_head", "fault_control", "fault_recovering",
                         "fault_flap", "reset_one", "fault_throughput", "reroute_waiting_head",
-                        "region_head_link_back"};
+                        "region_head_link_back", "egress_disable", "egress_disable_hang"};
   endfunction
 
   task run_fault(string name);
@@ -25,6 +25,8 @@ class kz_tb_tests_fault extends kz_tb_tests;
       "fault_throughput": fault_throughput();
       "reroute_waiting_head": reroute_waiting_head();
       "region_head_link_back": region_head_link_back();
+      "egress_disable": egress_cut('{9, 3}, '{2, 9});
+      "egress_disable_hang": egress_cut('{8}, '{9, 1});
       default: kz_tb_pkg::tb_error($sformatf("no fault test named '%s'", name));
     endcase
   endtask
@@ -798,5 +800,73 @@ class kz_tb_tests_fault extends kz_tb_tests;
     mend_link(source_index, kz_pkg::PortYMinus);
     env.wait_links();
     finish_fault();
+  endtask
+
+  // Port 0 stops while a packet is split between the egress buffer and an input lane. The user
+  // holds TREADY low, so the packets ahead of it and its first flits fill the 16 adaptive slots
+  // of the egress buffer, and the rest of it waits at the input of port X-. After the enable
+  // the packets ahead are delivered, the cut packet is not, and each later packet arrives alone
+  // and whole, one of them 9 flits long. A later packet that does not arrive within the
+  // watchdog limit fails the test.
+  task egress_cut(int ahead[$], int later[$]);
+    int dest = address(1, 1);
+    int dest_index = env.index(dest);
+    int west = env.topo.neighbour(dest, kz_pkg::PortXMinus);
+    int north = env.topo.neighbour(dest, kz_pkg::PortYPlus);
+    int watchdog = plusarg("watchdog", 500);
+    int buffered = 0;
+    int rest;
+    kz_tb_packet waiting[$];
+    kz_tb_packet sent[$];
+    kz_tb_packet cut;
+
+    start();
+    env.set_gaps(0);
+    env.set_ready(100);
+
+    // Egress buffer filled up to the first flits of the cut packet
+    env.egress[dest_index].hold_off = 1;
+    foreach (ahead[k]) begin
+      waiting.push_back(env.send(env.index(west), dest, ahead[k]));
+      buffered += ahead[k];
+    end
+    cut = env.send(env.index(west), dest, kz_pkg::MaxPacketFlits);
+    rest = kz_pkg::MaxPacketFlits - (int'(kz_pkg::KzDefaultCfg.EgressAdaptiveDepth) - buffered);
+    env.wait_cycles(300);
+    foreach (waiting[k])
+      if (waiting[k].state != PacketInFlight || waiting[k].at_node != dest)
+        kz_tb_pkg::tb_error($sformatf("egress_disable: %s is not waiting at %03h",
+                                      waiting[k].describe(), dest));
+    if (cut.state != PacketInFlight || cut.at_node != dest || cut.path.size() != 2)
+      kz_tb_pkg::tb_error($sformatf("egress_disable: %s did not come from %03h to %03h",
+                                    cut.describe(), west, dest));
+    $display("egress_disable: %0d flits ahead, %0d of packet %0d in the egress buffer, %0d at X-",
+             buffered, kz_pkg::MaxPacketFlits - rest, cut.id, rest);
+
+    // Disable with TREADY low, enable with TREADY high
+    env.apb[dest_index].write_checked(kz_pkg::RegCtrl, 32'h0);
+    scoreboard.cut_at_egress(cut.id, rest);
+    env.wait_cycles(30);
+    env.egress[dest_index].hold_off = 0;
+    env.apb[dest_index].write_checked(kz_pkg::RegCtrl, 32'h1);
+    env.wait_links();
+
+    // Later packets from Y+, one at a time
+    foreach (later[k]) begin
+      sent.push_back(env.send(env.index(north), dest, later[k]));
+      wait_finished(sent[k], watchdog);
+    end
+    foreach (waiting[k])
+      if (waiting[k].state != PacketDelivered)
+        kz_tb_pkg::tb_error($sformatf("egress_disable: %s, whole in the egress buffer, is %s",
+                                      waiting[k].describe(), waiting[k].state.name()));
+    if (cut.state == PacketDelivered)
+      kz_tb_pkg::tb_error($sformatf("egress_disable: %s was delivered after port 0 cut it",
+                                    cut.describe()));
+    foreach (sent[k])
+      if (sent[k].state != PacketDelivered)
+        kz_tb_pkg::tb_error($sformatf("egress_disable: %s sent after the enable is %s",
+                                      sent[k].describe(), sent[k].state.name()));
+    finish_fault(plusarg("drain_limit", 4000));
   endtask
 endclass

@@ -90,6 +90,10 @@ $(eval $(call net_test,region_head_commit,2d,115,+test=region_head_commit))
 # An adaptive packet beside a saturating escape stream on one input port
 $(eval $(call net_test,adaptive_under_escape,2d,116,+test=adaptive_under_escape))
 
+# Port 0 disabled while a packet is split between the egress buffer and an input lane
+$(eval $(call net_test,egress_disable,2d,117,+test=egress_disable))
+$(eval $(call net_test,egress_disable_hang,2d,118,+test=egress_disable_hang))
+
 NET_TESTS := smoke uniform uniform_fault dead_node latency latency_region back_to_back recovery \
   egress_backpressure reset_traffic worked_example worked_example_d2 link_skew random_init \
   uniform_3d nodetour_smoke nodetour_uniform nodetour_worked_example norelay_smoke norelay_uniform \
@@ -97,7 +101,8 @@ NET_TESTS := smoke uniform uniform_fault dead_node latency latency_region back_t
   fault_recovering fault_flap fault_flap_seed102 reset_one fault_target_2d dead_node_runtime \
   fault_sequence reroute_waiting_head lane_rate_adaptive_l6 lane_rate_adaptive_l4 lane_rate_escape_l6 \
   cover_bank_commands cover_mailbox_events norelay_cover_bank_commands norelay_cover_mailbox_events \
-  recovery_hop_budget region_head_link_back region_head_commit adaptive_under_escape
+  recovery_hop_budget region_head_link_back region_head_commit adaptive_under_escape \
+  egress_disable egress_disable_hang
 
 # Longer runs outside CI
 $(eval $(call net_test,uniform_3d_long,3d,21,+test=uniform +load=400 +cycles=20000 +max_cycles=100000))
