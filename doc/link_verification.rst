@@ -29,7 +29,10 @@ the team simulator. Ends are called A and B, and a test whose name ends in
        on the four lanes. It corrupts bits at a given rate and in bursts,
        kills a lane silently (garbage with valid and ``lane_ok`` high) or
        loudly (valid and ``lane_ok`` low), brings a lane back, and kills one
-       direction or the whole cable.
+       direction or the whole cable. At x4 it can hold the ack of the
+       partner's link flits at a fixed value or put a chosen NAK on them, with
+       the CRC computed again, and it counts the sends of each sequence number
+       and the down and spare sets on each lane.
    * - router models
      - one per end. Each sends random flit streams on the three lanes within
        its credits and acts as a far router with 16, 10 and 1 slots that
@@ -81,6 +84,9 @@ These checks run in every test.
    * - State sequence
      - in the state controller tests, the states each end shows on its lanes
        against the sequence the specification gives for the case
+   * - Down and spare sets
+     - every field but kind and lane is 0, with the check byte computed by
+       the testbench over those zeros
 
 Tests by feature
 ----------------
@@ -103,13 +109,17 @@ Tests by feature
        ``link_seq_wrap``,
        ``link_replay_count_timer``, ``link_replay_count_nak``,
        ``link_replay_count_mixed`` (replay counters against the replays seen
-       on the lanes)
+       on the lanes), ``link_nak_wrap`` (NAK ranges and windows across the
+       replay buffer's wrap, at every first number), ``link_nak_timer_race``
+       (a NAK swept across the load of the timer's replay of the same flit),
+       ``link_retrain_replay_count`` (a retrain swept across a run of NAK
+       replays)
    * - Model counterexamples
      - ``link_ack_beyond_send`` (an ack beyond ``tx_send`` after a retrain),
        ``link_flag_lost`` (``FLAG_COUNT`` - 1 flagged sets lost in a row), from
        the cases in ``dv/tests/cases/link_counterexamples.txt``
    * - Lane loss and width
-     - ``link_lane_loud_a``, ``link_lane_loud_b``, ``link_lane_silent_a``,
+     - ``link_spare_set`` (spare and down sets at x2 and x1), ``link_lane_loud_a``, ``link_lane_loud_b``, ``link_lane_silent_a``,
        ``link_lane_silent_b``, ``link_lane_second``, ``link_lane_l4``,
        ``link_lane_back``
    * - Retrains

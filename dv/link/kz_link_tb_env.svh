@@ -35,6 +35,7 @@ class kz_link_tb_env;
   bit          ready_low_q [2];
   int unsigned ready_low_run [2];
   int unsigned entries_checked [2];
+  bit          bad_set_reported [2];
 
   // Model counts at the last clear of the link counters
   int unsigned taken_base     [2];
@@ -62,6 +63,7 @@ class kz_link_tb_env;
       test_time[side] = KzLlDefaultCfg.TestTime;
       flag_count[side] = KzLlDefaultCfg.FlagCount;
       entries_checked[side] = 0;
+      bad_set_reported[side] = 0;
       taken_base[side] = 0;
       delivered_base[side] = 0;
       ready_low_q[side] = 0;
@@ -117,6 +119,15 @@ class kz_link_tb_env;
         if (phy[side].entry_flag_run < flag_count[side] + 1)
           tb_error($sformatf("%s sent link flits from cycle %0d after only %0d flagged config sets in a row, FLAG_COUNT is %0d",
                              end_name(side), phy[side].entry_cycle, phy[side].entry_flag_run, flag_count[side]));
+      end
+
+    // Down and spare sets carry only their kind and lane
+    for (int side = 0; side < 2; side++)
+      if (phy[side].bad_sets > 0 && !bad_set_reported[side]) begin
+        bad_set_reported[side] = 1;
+        tb_error($sformatf("%s sent %012h on lane %0d in cycle %0d, expected %012h", end_name(side),
+                           phy[side].first_bad_set, phy[side].first_bad_lane, phy[side].first_bad_cycle,
+                           bare_set(phy[side].first_bad_set[1:0], phy[side].first_bad_lane)));
       end
 
     // Credits: at the sender, in flight, used and owed at the receiver never pass the depth
@@ -577,6 +588,9 @@ class kz_link_tb_env;
     end
     scoreboard.final_check();
     scoreboard.summary();
+    for (int side = 0; side < 2; side++)
+      if (phy[side].bad_sets > 0)
+        $display("%s sent %0d down or spare sets with fields that must be 0", end_name(side), phy[side].bad_sets);
     print_counters();
     for (int from = 0; from < 2; from++) begin
       if (scoreboard.delivered[from] < min_flits)

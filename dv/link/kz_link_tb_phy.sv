@@ -78,6 +78,8 @@ module kz_link_tb_phy
     logic                   training;
     logic                   flagged;
     logic                   any_valid;
+    logic                   put_nak;
+    kz_ll_flit_t            rewritten;
     int                     lane;
 
     word = tx_i;
@@ -116,6 +118,22 @@ module kz_link_tb_phy
       if (set.kind != SetSpare) ctl.last_set_cycle = cycle_i;
     end
 
+    // Down and spare sets on every lane
+    for (int i = 0; i < NumPhyLanes; i++)
+      if (tx_i[i].valid === 1'b1 && set_is_good(tx_i[i].data, phy_index_t'(i)) &&
+          tx_i[i].data[1:0] inside {SetDown, SetSpare}) begin
+        if (tx_i[i].data[1:0] == SetSpare) ctl.spare_sets[i]++;
+        else ctl.lane_down_sets[i]++;
+        if (tx_i[i].data != bare_set(tx_i[i].data[1:0], i)) begin
+          if (ctl.bad_sets == 0) begin
+            ctl.first_bad_set = tx_i[i].data;
+            ctl.first_bad_lane = i;
+            ctl.first_bad_cycle = cycle_i;
+          end
+          ctl.bad_sets++;
+        end
+      end
+
     // Flagged config sets in a row, up to the first cycle of link flits
     training = set_seen && set.kind != SetSpare;
     flagged = set_seen && set.kind == SetConfig && set.flag;
@@ -141,11 +159,29 @@ module kz_link_tb_phy
     end else if (good_flit && flit.kind == FlitData) begin
       if (seq_known && flit.seq != next_seq) begin
         ctl.replayed_flits++;
+        ctl.replays_of[flit.seq]++;
         ctl.last_replay_cycle = cycle_i;
       end else begin
+        ctl.sent_cycle[flit.seq] = cycle_i;
         next_seq = flit.seq + 1'b1;
         seq_known = 1'b1;
       end
+    end
+
+    // Ack and NAK in the sender's place
+    put_nak = good_flit && ctl.nak_pending && cycle_i >= ctl.nak_cycle;
+    if (good_flit && (ctl.hold_ack || put_nak)) begin
+      rewritten = flit;
+      if (put_nak) begin
+        rewritten.nak = ctl.nak_value;
+        ctl.held_ack = ctl.nak_ack;
+        ctl.nak_pending = 1'b0;
+        rewritten.ack = ctl.nak_ack;
+      end else begin
+        rewritten.ack = ctl.held_ack;
+      end
+      rewritten.crc = crc24(rewritten[CheckedBits-1:0]);
+      for (int i = 0; i < NumPhyLanes; i++) word[i].data = rewritten[ChunkWidth*i+:ChunkWidth];
     end
 
     // Targeted corruption of one link flit or one flagged set

@@ -119,6 +119,7 @@ package kz_link_tb_pkg;
 
   typedef class kz_link_tb_scoreboard;
   typedef class kz_link_tb_cases;
+  typedef class kz_link_tb_replay;
 
   `include "kz_link_tb_scoreboard.svh"
   `include "kz_link_tb_router.svh"
@@ -126,6 +127,7 @@ package kz_link_tb_pkg;
   `include "kz_link_tb_env.svh"
   `include "kz_link_tb_tests.svh"
   `include "kz_link_tb_tests_cases.svh"
+  `include "kz_link_tb_tests_replay.svh"
   // Last, because Verilator no longer finds std::semaphore once a covergroup precedes its use
   `include "kz_link_tb_coverage.svh"
 

@@ -3,6 +3,7 @@
 class kz_link_tb_tests;
   kz_link_tb_env env;
   kz_link_tb_cases cases;
+  kz_link_tb_replay replay;
   int unsigned phy_latency;
 
   // Bounds of the testbench for waits that the specification does not time
@@ -13,6 +14,7 @@ class kz_link_tb_tests;
   function new(kz_link_tb_env env);
     this.env = env;
     cases = new(this, env);
+    replay = new(this, env);
   endfunction
 
   static function bit known(string name);
@@ -33,7 +35,8 @@ class kz_link_tb_tests;
       "link_disable_retrain_a", "link_disable_retrain_b", "link_retrain_lane_a", "link_retrain_lane_b",
       "link_retrain_last_lane_a", "link_retrain_last_lane_b", "link_retrain_not_ready_a",
       "link_retrain_not_ready_b", "link_config_back_a", "link_config_back_b", "link_partner_restart_a",
-      "link_partner_restart_b":
+      "link_partner_restart_b", "link_nak_wrap", "link_nak_timer_race", "link_retrain_replay_count",
+      "link_spare_set":
         return 1;
       default: return 0;
     endcase
@@ -120,6 +123,10 @@ class kz_link_tb_tests;
       "link_config_back_b": config_back(EndB);
       "link_partner_restart_a": partner_restart(EndA);
       "link_partner_restart_b": partner_restart(EndB);
+      "link_nak_wrap": replay.nak_wrap();
+      "link_nak_timer_race": replay.nak_timer_race();
+      "link_retrain_replay_count": replay.retrain_replay_count();
+      "link_spare_set": spare_set();
       default: begin
         tb_error($sformatf("unknown test %s", name));
         return;
@@ -827,6 +834,64 @@ class kz_link_tb_tests;
     expect_retrains(EndB, 2, 0, 0, 0, 0);
     expect_retrains(EndA, 0, 0, 0, 0, 2);
     for (int side = 0; side < 2; side++) expect_no_downs(side);
+  endtask
+
+  // B's receive mask is lanes 1 and 2, so A sends at x2 with spare sets on lanes 0 and 3. After a
+  // drop, with down sets from both ends, the masks give x1 from A and x2 from B on lanes 1 and 3,
+  // so both ends send spare sets. The environment checks the fields of every down and spare set.
+  task spare_set();
+    localparam int unsigned Window = 1000;
+    int unsigned down_base [2][NumPhyLanes];
+    env.min_flits = 300;
+    env.drops_allowed = 1;
+    if (bare_set(SetSpare, 0) != 48'hDAB500000003 || bare_set(SetDown, 3) != 48'hF9B50000000E)
+      tb_error($sformatf("testbench set builder gives %012h and %012h", bare_set(SetSpare, 0),
+                         bare_set(SetDown, 3)));
+
+    env.lane_mask[EndB] = 4'b0110;
+    bring_up();
+    expect_masks(4'b1111, 4'b0110);
+    env.traffic(50);
+    expect_spare_lanes(Window, 4'b1001, 4'b0000);
+
+    for (int side = 0; side < 2; side++)
+      for (int lane = 0; lane < NumPhyLanes; lane++) down_base[side][lane] = env.phy[side].lane_down_sets[lane];
+    env.set_enable(EndA, 0);
+    env.wait_both_down(100, "A disabled");
+    env.lane_mask[EndA] = 4'b1010;
+    env.lane_mask[EndB] = 4'b0100;
+    env.write_ctrl(EndB);
+    env.wait_cycles(100);
+    for (int side = 0; side < 2; side++)
+      for (int lane = 0; lane < NumPhyLanes; lane++)
+        if (env.phy[side].lane_down_sets[lane] - down_base[side][lane] != KzLlDefaultCfg.DownTime)
+          tb_error($sformatf("%s sent %0d down sets on lane %0d, expected %0d", end_name(side),
+                             env.phy[side].lane_down_sets[lane] - down_base[side][lane], lane,
+                             KzLlDefaultCfg.DownTime));
+    env.set_enable(EndA, 1);
+    recover("after A's enable");
+    expect_masks(4'b1010, 4'b0100);
+    expect_spare_lanes(Window, 4'b1011, 4'b0101);
+    env.wait_cycles(500);
+  endtask
+
+  // Over a window of Active cycles, a spare set in every cycle on the given lanes and none on the others
+  task expect_spare_lanes(int unsigned window, phy_mask_t spare_a, phy_mask_t spare_b);
+    int unsigned base [2][NumPhyLanes];
+    int unsigned count;
+    phy_mask_t spare [2];
+    spare[EndA] = spare_a;
+    spare[EndB] = spare_b;
+    for (int side = 0; side < 2; side++)
+      for (int lane = 0; lane < NumPhyLanes; lane++) base[side][lane] = env.phy[side].spare_sets[lane];
+    env.wait_cycles(window);
+    for (int side = 0; side < 2; side++)
+      for (int lane = 0; lane < NumPhyLanes; lane++) begin
+        count = env.phy[side].spare_sets[lane] - base[side][lane];
+        if (spare[side][lane] ? (count + 1 < window || count > window + 1) : count != 0)
+          tb_error($sformatf("%s sent %0d spare sets on lane %0d in %0d cycles, expected %0d", end_name(side), count,
+                             lane, window, spare[side][lane] ? window : 0));
+      end
   endtask
 
   // A lane comes back and rejoins at the next retrain
