@@ -892,30 +892,102 @@ module tb_local_if;
   endfunction
 
   // Output port 0: a grant takes a credit and the flit reaches the pins two cycles later,
-  // like the allocator and the output register. The counters are zeroed at the end of the
-  // first disabled cycle, so a body flit can still be granted in that cycle.
+  // like the allocator and the output register. Port 0 sends in a cycle only when enable was
+  // set in the cycle before, so egress sees no flit while its registered enable is low.
   kz_flit_t egress_pipe;
+  int       open_seq        [NumLanes];
+  int       open_flits      [NumLanes];
+  int       egress_cut      [NumLanes];
+  int       egress_cut_empty[NumLanes];
+
+  function automatic void egress_deliver(input kz_flit_t flit);
+    int lane;
+    lane = int'(flit.lane);
+    if (flit.tail) tail_cycle[packet_key(lane, int'(flit.data[117:102]))] = cycle;
+    if (lane == LaneC) return;
+    if (flit.tail) begin
+      open_seq[lane]   = -1;
+      open_flits[lane] = 0;
+    end else begin
+      open_flits[lane]++;
+    end
+  endfunction
+
+  // A cut packet with flits on egress is dropped there as poisoned. One with none never
+  // shows and is not counted, because the router drains it before egress.
+  function automatic void egress_cut_packet(input int lane, input int seq, input logic reached);
+    for (int i = 0; i < egress_expected[lane].size(); i++) begin
+      if (egress_expected[lane][i].seq != seq) continue;
+      if (reached) begin
+        if (!egress_expected[lane][i].poisoned) egress_poisoned++;
+        egress_expected[lane][i].poisoned = 1'b1;
+        egress_cut[lane]++;
+      end else begin
+        if (egress_expected[lane][i].poisoned) egress_poisoned--;
+        egress_expected[lane].delete(i);
+        egress_cut_empty[lane]++;
+      end
+      return;
+    end
+    fail($sformatf("cut packet %0d of lane %0d not expected", seq, lane));
+  endfunction
+
+  // Port stopped: the flit in flight is lost and the rest of each open packet is drained
+  function automatic void egress_stop();
+    for (int l = 0; l < NumLanes; l++) begin
+      if (l == LaneC || open_seq[l] < 0) continue;
+      while (egress_todo[l].size() > 0 && !egress_todo[l][0].head) begin
+        void'(egress_todo[l].pop_front());
+      end
+      egress_cut_packet(l, open_seq[l], open_flits[l] > 0);
+      open_seq[l]   = -1;
+      open_flits[l] = 0;
+    end
+    if (egress_pipe.valid && egress_pipe.lane == LaneControl) begin
+      foreach (rx_expected[i]) begin
+        if (rx_expected[i].data == egress_pipe.data) begin
+          rx_expected.delete(i);
+          break;
+        end
+      end
+    end
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eject_flit <= '0;
       egress_pipe = '0;
       foreach (egress_credits[l]) egress_credits[l] = 0;
+      foreach (open_seq[l]) open_seq[l] = -1;
+      foreach (open_flits[l]) open_flits[l] = 0;
     end else begin
       int choices[$];
       int lane;
       kz_flit_t flit;
+
+      if (eject_credit.credit != '0 && !node_cfg.enable) fail("egress credit while disabled");
+
+      // Output register, blanked when the port has stopped
+      flit = egress_pipe;
+      if (node_cfg.enable && flit.valid) egress_deliver(flit);
+      else flit.valid = 1'b0;
+      eject_flit <= flit;
+
+      // Grant
       choices.delete();
       lane = -1;
-      for (int l = 0; l < NumLanes; l++) begin
-        if (egress_credits[l] > 0 && egress_todo[l].size() > 0 &&
-            (node_cfg.enable || !egress_todo[l][0].head))
-          choices.push_back(l);
+      if (node_cfg.enable) begin
+        for (int l = 0; l < NumLanes; l++) begin
+          if (egress_credits[l] > 0 && egress_todo[l].size() > 0) choices.push_back(l);
+        end
+      end else begin
+        egress_stop();
       end
       if (choices.size() > 0 && $urandom_range(99) < egress_send_percent) begin
         lane = choices[$urandom_range(choices.size() - 1)];
       end
-      if (eject_credit.credit != '0 && !node_cfg.enable) fail("egress credit while disabled");
+
+      // Credits
       for (int l = 0; l < NumLanes; l++) begin
         if (!node_cfg.enable) begin
           egress_credits[l] = 0;
@@ -926,13 +998,15 @@ module tb_local_if;
           fail($sformatf("egress lane %0d advertised %0d credits", l, egress_credits[l]));
         end
       end
-      if (egress_pipe.valid && egress_pipe.tail) begin
-        tail_cycle[packet_key(int'(egress_pipe.lane), int'(egress_pipe.data[117:102]))] = cycle;
-      end
-      eject_flit <= egress_pipe;
+
+      // Crossbar
       if (lane >= 0) begin
         flit = egress_todo[lane].pop_front();
         egress_sent[lane]++;
+        if (flit.head && lane != LaneC) begin
+          open_seq[lane]   = int'(flit.data[117:102]);
+          open_flits[lane] = 0;
+        end
       end else begin
         flit = '0;
         flit.data = random_data();
@@ -1158,6 +1232,64 @@ module tb_local_if;
     end
   endtask
 
+  // Port 0 stops while the crossbar holds flit number reached (from 0) of a nine-flit packet,
+  // so egress holds the flits before it. The packet is dropped whole, then whole packets fill the lane
+  // with the sink stalled, which needs every slot of the cut packet back.
+  task automatic egress_cut_case(input int lane, input int reached);
+    int poison_before;
+    int delivered_before;
+    int seq;
+    int fill;
+    int packets;
+    int limit;
+    egress_settle();
+    egress_send_percent = 100;
+    egress_ready_percent = 100;
+    poison_before = seen_poison_drop;
+    delivered_before = egress_delivered;
+
+    // Cut
+    seq = egress_seq[lane];
+    egress_make(lane, MaxFlits, 1'b0, coin());
+    limit = 1000;
+    while (!(egress_pipe.valid && int'(egress_pipe.lane) == lane &&
+             int'(egress_pipe.data[117:102]) == seq && int'(egress_pipe.data[101:98]) == reached) &&
+           limit > 0) begin
+      @(negedge clk);
+      limit--;
+    end
+    if (limit == 0)
+      fail($sformatf("lane %0d: flit %0d of the packet to cut never sent", lane, reached));
+    node_cfg.enable = 1'b0;
+    repeat ($urandom_range(4, 2)) @(negedge clk);
+    node_cfg.enable = 1'b1;
+
+    // Refill
+    egress_ready_percent = 0;
+    packets = 0;
+    for (fill = egress_depth(lane); fill > 0; fill -= MaxFlits) begin
+      egress_make(lane, (fill < MaxFlits) ? fill : MaxFlits, 1'b0, coin());
+      packets++;
+    end
+    limit = 300;
+    while (egress_todo[lane].size() != 0 && limit > 0) begin
+      @(negedge clk);
+      limit--;
+    end
+    if (egress_todo[lane].size() != 0)
+      fail($sformatf("lane %0d takes %0d of %0d flits after a cut", lane,
+                     egress_depth(lane) - egress_todo[lane].size(), egress_depth(lane)));
+    egress_ready_percent = 100;
+    egress_settle();
+
+    if (seen_poison_drop - poison_before != int'(reached > 0))
+      fail($sformatf("lane %0d cut after %0d flits: poison_drop %0d, expected %0d", lane, reached,
+                     seen_poison_drop - poison_before, int'(reached > 0)));
+    if (egress_delivered - delivered_before != packets)
+      fail($sformatf("lane %0d cut after %0d flits: %0d packets delivered, expected %0d", lane,
+                     reached, egress_delivered - delivered_before, packets));
+  endtask
+
   // Sequence
   initial begin
     errors = 0;
@@ -1271,7 +1403,17 @@ module tb_local_if;
     egress_round_robin();
     check_egress_final("round robin");
 
-    // Enable dropped and raised with packets buffered: credits restart from the free slots
+    // Packets cut on each lane, with none, one, some or all but the tail on egress
+    for (int lane = LaneA; lane <= LaneE; lane++) begin
+      egress_cut_case(lane, 0);
+      egress_cut_case(lane, 1);
+      egress_cut_case(lane, $urandom_range(MaxFlits - 2, 2));
+      egress_cut_case(lane, MaxFlits - 1);
+    end
+    check_egress_final("cut packets");
+
+    // Enable dropped and raised with packets buffered and in flight: credits restart from the
+    // free slots and cut packets are dropped
     egress_send_percent = 90;
     egress_ready_percent = 20;
     for (int i = 0; i < 200; i++) egress_make_random($urandom_range(NumLanes - 1));
@@ -1299,6 +1441,9 @@ module tb_local_if;
              seen_dead_dest);
     $display("egress: %0d packets delivered, %0d poisoned dropped", egress_delivered,
              seen_poison_drop);
+    $display("  cut with flits on egress: %0d adaptive, %0d escape; cut before egress: %0d, %0d",
+             egress_cut[LaneA], egress_cut[LaneE], egress_cut_empty[LaneA],
+             egress_cut_empty[LaneE]);
     $display("mailbox: %0d flits sent, %0d received; %0d reinjected packets", mbox_delivered,
              rx_received, seen_reinject);
     if (mbox_delivered < 100) fail("fewer than 100 mailbox flits sent");
