@@ -131,8 +131,9 @@ Host traffic
 
 Host ingress is store-and-forward through a buffer of two packets, so a host
 that pauses in mid-packet never holds the router's ingress against the engine. A
-host packet ends at TLAST, or after nine beats when TLAST is missing (the router
-then treats the rest as its own ingress rules say). Reinjected host packets
+host packet ends at TLAST, or after nine beats when TLAST is missing. Each beat
+reaches the router with the TLAST the host gave it, so the router treats a
+ninth beat without TLAST and the rest as its own ingress rules say. Reinjected host packets
 (TUSER ``reinject`` on the first beat) have a queue of two packets of their own.
 
 The engine sends packets into the router whole and one at a time. At each packet
@@ -713,7 +714,8 @@ Reset
 
 A reset of the engine alone clears every queue, buffer, record and counter and
 leaves it disabled. While it is in reset every TREADY it drives is low and every
-TVALID is low, the memory master issues nothing, and PREADY is low, so no APB
+TVALID is low, the memory master issues and accepts nothing (RREADY and BREADY
+low), and PREADY is low, so no APB
 access completes. An APB
 access in the first cycle after reset is served normally. The memory side of
 the engine's AXI4 port is reset with the engine, as AXI4 has one reset for both

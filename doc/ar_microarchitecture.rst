@@ -250,7 +250,9 @@ beats): the host ingress buffer, the reinjection buffer and the host egress
 buffer. A packet buffer is a flop FIFO with a count of whole packets, and its
 output shows a packet only once the writer has marked its end beat. A packet
 therefore always leaves in consecutive cycles. On ingress the end is TLAST or
-the ninth beat, and the buffer is chosen by TUSER ``reinject`` of the first
+the ninth beat. Each beat keeps the host's own TLAST, and that is what the
+router sees, so a ninth beat without TLAST still reaches it without one. The
+buffer is chosen by TUSER ``reinject`` of the first
 beat. The collective bit of a new host packet is cleared on its way in and
 counted.
 
@@ -627,10 +629,13 @@ Ack unit
 ``kz_ar_rx_ack`` builds the ack from a registered snapshot of the stream. Its
 count is ``consumed`` plus the in-order run, capped at 16 minus the early
 packets held, and its bitmap is the stored bits above the count. The snapshot
-shows a change two cycles late and stays true while it ages, because its count
-is never above what is stored. An ack is pending on any change and is sent once
-``ACK_COALESCE`` cycles have passed since the last one. A duplicate, the last
-packet of the phase and a phase opened with early packets held send it at once.
+shows a change two or three cycles late and stays true while it ages, because
+its count is never above what is stored. The unit keeps the count and bitmap
+of the last ack sent, and an ack is due when the snapshot differs from them and
+``ACK_COALESCE`` cycles have passed since the last one (since the phase opened,
+for its first). The phase's last packet and a phase opened with early packets
+held send it at once, once the snapshot differs. A duplicate sends it at once
+even unchanged, because its sender may have lost the last ack.
 Acks wait while an early packet is in flight, because the count must not move
 between the early room check and the update of ``early_held``.
 
@@ -756,6 +761,9 @@ and two in-order queues tell whose they are.
        a stop
    * - ``copy_*_q``
      - the copy job of a collective whose rings are all of one
+   * - ``live_q``
+     - high from the second cycle out of reset. RREADY and BREADY are gated
+       by it.
 
 Reads of the combine path, the transmitter and the copy job are arbitrated
 round robin, and a read is issued only while fewer than 32 are in flight. A
@@ -935,8 +943,8 @@ in every simulation.
    * - ``kz_ar_port``
      - router ingress and host egress held until taken, an engine packet
        whole once started, a whole reinjected packet picked first and no new
-       first beat while one waits, no TREADY in reset, no collective bit on a
-       new host packet
+       first beat while one waits, no TREADY or TVALID in reset, TLAST only
+       at a packet's end, no collective bit on a new host packet
    * - ``kz_ar_pkt_buf``
      - whole-packet count within the depth, never whole and empty, output
        held until taken
@@ -1001,8 +1009,9 @@ in every simulation.
        packets, room for a window
    * - ``kz_ar_rx_ack``
      - control register held, ack count never above the stored count and
-       within the window, a one-shot and a stream packet never together,
-       error once
+       within the window, no stream ack equal to the last one without a
+       duplicate between, no control packet in reset, a one-shot and a stream
+       packet never together, error once
    * - ``kz_ar_combine``
      - read, write and forward requests held or withdrawn only by ``stop``,
        issue only of a stored piece with its operand, pops in order, pending
@@ -1021,4 +1030,5 @@ in every simulation.
        piece, write data last flags, bursts of one piece with ID 0 inside a
        4 KiB page, strobes full before the last beat and a run from byte 0 in
        it, no read issued over an outstanding write, copy started alone,
-       write table count, response codes known
+       write table count, response codes known, nothing valid or ready in
+       reset

@@ -164,6 +164,7 @@ module kz_ar_mem
   logic order_full;
   logic [$clog2(MaxReads + 1)-1:0] order_count;
   logic order_pop;
+  logic r_ready;
   read_beat_t r_in;
   read_beat_t r_head;
   logic r_empty;
@@ -196,6 +197,7 @@ module kz_ar_mem
   write_slot_t table_head_q;
   write_slot_t table_tail_q;
   write_count_t table_count_q;
+  logic b_ready;
   logic b_take;
   logic b_error;
   write_count_t quiet_q;
@@ -237,6 +239,17 @@ module kz_ar_mem
   function automatic write_slot_t next_slot(input write_slot_t slot);
     return (slot == write_slot_t'(MaxWrites - 1)) ? '0 : slot + 1'b1;
   endfunction
+
+  // No response is taken while in reset
+  logic live_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
 
   // Write-before-read: a held read waits while any outstanding write covers its
   // piece. The table has one flop row per write, so every row is compared at once.
@@ -345,6 +358,7 @@ module kz_ar_mem
   );
 
   // Read data skid buffer
+  assign r_ready = live_q && !r_full;
   assign r_in = '{data: axi_rsp_i.r.data, resp: axi_rsp_i.r.resp, last: axi_rsp_i.r.last};
 
   kz_fifo #(
@@ -353,7 +367,7 @@ module kz_ar_mem
   ) u_read_skid (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .push_i (axi_rsp_i.r_valid && !r_full),
+    .push_i (axi_rsp_i.r_valid && r_ready),
     .wdata_i(r_in),
     .pop_i  (r_pop),
     .rdata_o(r_head),
@@ -433,7 +447,8 @@ module kz_ar_mem
   end
 
   // Write table
-  assign b_take = axi_rsp_i.b_valid;
+  assign b_ready = live_q;
+  assign b_take = axi_rsp_i.b_valid && b_ready;
   assign b_error = axi_rsp_i.b.resp[1];
   assign write_error_event = b_take && b_error;
 
@@ -646,12 +661,12 @@ module kz_ar_mem
     axi_req_o          = '0;
     axi_req_o.ar_valid = ar_valid_q;
     axi_req_o.ar       = ar_q;
-    axi_req_o.r_ready  = !r_full;
+    axi_req_o.r_ready  = r_ready;
     axi_req_o.aw_valid = aw_valid_q;
     axi_req_o.aw       = aw_q;
     axi_req_o.w_valid  = !w_empty;
     axi_req_o.w        = w_head;
-    axi_req_o.b_ready  = 1'b1;
+    axi_req_o.b_ready  = b_ready;
   end
 
   // Assertions
@@ -662,7 +677,7 @@ module kz_ar_mem
   logic r_take;
 
   assign ar_take = ar_valid_q && axi_rsp_i.ar_ready;
-  assign r_take  = axi_rsp_i.r_valid && !r_full;
+  assign r_take  = axi_rsp_i.r_valid && r_ready;
 
   // Independent counts of the bursts on the bus
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -755,6 +770,11 @@ module kz_ar_mem
     table_count_q == write_count_t'($countones(table_valid_q)));
   a_error_resp_known : assert property (@(posedge clk_i) disable iff (!rst_ni)
     axi_rsp_i.b_valid |-> !$isunknown(axi_rsp_i.b.resp));
+
+  // Nothing requested or accepted in reset
+  a_quiet_in_reset : assert property (@(posedge clk_i)
+    !rst_ni |-> !axi_req_o.ar_valid && !axi_req_o.aw_valid && !axi_req_o.w_valid &&
+    !axi_req_o.r_ready && !axi_req_o.b_ready);
 `endif
 
 endmodule

@@ -41,6 +41,7 @@ module kz_ar_port
 
   typedef struct packed {
     logic [DataWidth-1:0] data;
+    logic                 last;
     logic                 first;
     logic                 reinject;
   } in_beat_t;
@@ -74,7 +75,9 @@ module kz_ar_port
     end
   end
 
-  // Host ingress: class and end of each packet
+  // Host ingress: class and end of each packet. The buffer ends a packet at TLAST
+  // or at its ninth beat, while the router gets the host's own TLAST, so that a
+  // ninth beat without one is still a bad injection there.
   logic in_open;
   logic in_reinject_q;
   logic [BeatCountWidth-1:0] in_beats_q;
@@ -99,6 +102,7 @@ module kz_ar_port
   always_comb begin
     in_beat = '{
       data: host_in_req_i.tdata,
+      last: host_in_req_i.tlast,
       first: host_in_req_i.tuser.first,
       reinject: host_in_req_i.tuser.reinject
     };
@@ -192,7 +196,7 @@ module kz_ar_port
       SrcReinject: begin
         rtr_in_req_o.tvalid = 1'b1;
         rtr_in_req_o.tdata = reinject_beat.data;
-        rtr_in_req_o.tlast = reinject_end;
+        rtr_in_req_o.tlast = reinject_beat.last;
         rtr_in_req_o.tuser.first = reinject_beat.first;
         rtr_in_req_o.tuser.reinject = reinject_beat.reinject;
         out_end = reinject_end;
@@ -200,7 +204,7 @@ module kz_ar_port
       SrcHost: begin
         rtr_in_req_o.tvalid = 1'b1;
         rtr_in_req_o.tdata = host_beat.data;
-        rtr_in_req_o.tlast = host_end;
+        rtr_in_req_o.tlast = host_beat.last;
         rtr_in_req_o.tuser.first = host_beat.first;
         rtr_in_req_o.tuser.reinject = host_beat.reinject;
         out_end = host_end;
@@ -334,6 +338,11 @@ module kz_ar_port
     source_q == SrcNone && reinject_valid |-> !(source inside {SrcHost, SrcEngine}));
   a_no_take_in_reset : assert property (@(posedge clk_i)
     !live_q |-> !host_in_rsp_o.tready && !rtr_out_rsp_o.tready);
+  a_tlast_only_at_end : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rtr_in_req_o.tvalid && rtr_in_req_o.tlast |-> out_end);
+  a_quiet_in_reset : assert property (@(posedge clk_i)
+    !rst_ni |-> !host_in_rsp_o.tready && !rtr_out_rsp_o.tready && !rtr_in_req_o.tvalid &&
+    !host_out_req_o.tvalid);
   a_new_host_head_clear : assert property (@(posedge clk_i) disable iff (!rst_ni)
     rtr_in_req_o.tvalid && source == SrcHost && host_beat.first && !host_beat.reinject |->
       !rtr_in_req_o.tdata[CollBit]);

@@ -585,8 +585,6 @@ module kz_ar_rx
     .early_held_i  (early_held_q),
     .all_stored_i  (all_stored_q),
     .store_i       (store_open),
-    .walk_i        (walk),
-    .consume_i     (consume),
     .duplicate_i   (duplicate && as_open),
     .answered_i    (answered),
     .held_at_open_i(converted != '0 || late_join),

@@ -1,11 +1,12 @@
 // Receiver acknowledgments, probes and control packets
 //
 // The open stream's ack is built from a registered snapshot of the stream state
-// and goes out when the coalescing time has passed since the last one, or at
-// once for a duplicate, the phase's last packet or early packets held at phase
-// open. One-shot answers from the packet path take the control output register
-// when it is free and are dropped otherwise. The receive timeout sends probes
-// to the predecessor and raises the probe limit error.
+// and goes out when the snapshot differs from the last ack sent and the
+// coalescing time has passed, or at once for a duplicate, the phase's last
+// packet or early packets held at phase open. One-shot answers from the packet
+// path take the control output register when it is free and are dropped
+// otherwise. The receive timeout sends probes to the predecessor and raises the
+// probe limit error.
 module kz_ar_rx_ack
   import kz_pkg::*;
   import kz_ar_pkg::*;
@@ -33,8 +34,6 @@ module kz_ar_rx_ack
   input  logic            [HeldWidth-1:0] early_held_i,
   input  logic                            all_stored_i,
   input  logic                            store_i,
-  input  logic                            walk_i,
-  input  logic                            consume_i,
   input  logic                            duplicate_i,
   input  logic                            answered_i,
   input  logic                            held_at_open_i,
@@ -66,9 +65,7 @@ module kz_ar_rx_ack
   assign ack_offset = capped ? cap_offset : run_i;
 
   // Acknowledgment snapshot, from registers only. Its count is never above the
-  // packets stored in order, and it stays true while it ages. It shows a change
-  // of the stream two cycles late, so a change marks the ack pending a cycle
-  // late, after any ack sent from the older snapshot.
+  // packets stored in order, and it stays true while it ages.
   seq_t                      snap_count_q;
   logic [AckBitmapWidth-1:0] snap_bitmap_q;
 
@@ -82,31 +79,40 @@ module kz_ar_rx_ack
   end
 
   // Ack state
-  seq_t                            advertised_q;
-  logic                            pending_q;
-  logic                            changed_q;
-  logic                            store_late_q;
-  logic                            now_q;
-  logic                            final_q;
-  logic        [CoalesceWidth-1:0] since_q;
-  logic                            early_stored_q;
-  logic                            opened_q;
-  logic                            hold;
-  logic                            ack_due;
-  logic                            probe_pending_q;
-  logic                            probe_due;
-  logic                            ctrl_free;
-  logic                            load_oneshot;
-  logic                            load_ack;
-  logic                            load_probe;
-  kz_ar_ctrl_t                     ctrl_q;
-  logic                            ctrl_valid_q;
+  seq_t                             advertised_q;
+  seq_t                             last_count_q;
+  logic        [AckBitmapWidth-1:0] last_bitmap_q;
+  logic                             changed;
+  logic                             duplicate_q;
+  logic                             urgent_q;
+  logic                             final_q;
+  logic                             final_stored;
+  logic        [ CoalesceWidth-1:0] since_q;
+  logic                             early_stored_q;
+  logic                             opened_q;
+  logic                             hold;
+  logic                             ack_due;
+  logic                             probe_pending_q;
+  logic                             probe_due;
+  logic                             ctrl_free;
+  logic                             load_oneshot;
+  logic                             load_ack;
+  logic                             load_probe;
+  kz_ar_ctrl_t                      ctrl_q;
+  logic                             ctrl_valid_q;
+
+  // An ack is due only when it would differ from the last one sent, because an
+  // event shows in the snapshot two or three cycles after it happens. A
+  // duplicate is the exception, as its sender may have lost the last ack.
+  assign changed = snap_count_q != last_count_q || snap_bitmap_q != last_bitmap_q;
+  assign final_stored = all_stored_i && !final_q && phase_i.recv_total != '0;
 
   // The ack count must not move between the early room check and the update of
   // early_held, so acks wait while an early packet is in flight. They also wait
   // for the first snapshot of a new phase.
   assign hold = early_busy_i || early_stored_q || opened_q;
-  assign ack_due = open_i && !hold && (now_q || (pending_q && since_q >= settings_i.ack_coalesce));
+  assign ack_due = open_i && !hold &&
+      (duplicate_q || (changed && (urgent_q || final_stored || since_q >= settings_i.ack_coalesce)));
   assign probe_due = open_i && probe_pending_q;
   assign ctrl_free = !ctrl_valid_q || ctrl_ready_i;
   assign load_oneshot = ctrl_free && oneshot_i;
@@ -116,10 +122,10 @@ module kz_ar_rx_ack
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       advertised_q   <= '0;
-      pending_q      <= 1'b0;
-      changed_q      <= 1'b0;
-      store_late_q   <= 1'b0;
-      now_q          <= 1'b0;
+      last_count_q   <= '0;
+      last_bitmap_q  <= '0;
+      duplicate_q    <= 1'b0;
+      urgent_q       <= 1'b0;
       final_q        <= 1'b0;
       since_q        <= '0;
       early_stored_q <= 1'b0;
@@ -127,43 +133,41 @@ module kz_ar_rx_ack
     end else begin
       early_stored_q <= early_store_i;
       opened_q       <= start_i;
-      store_late_q   <= store_i && !stop_i;
       if (stop_i) begin
-        pending_q <= 1'b0;
-        changed_q <= 1'b0;
-        now_q     <= 1'b0;
+        duplicate_q <= 1'b0;
+        urgent_q    <= 1'b0;
       end else if (start_i) begin
-        advertised_q <= '0;
-        pending_q    <= 1'b0;
-        changed_q    <= 1'b0;
-        now_q        <= held_at_open_i;
-        final_q      <= 1'b0;
-        since_q      <= '0;
+        advertised_q  <= '0;
+        last_count_q  <= '0;
+        last_bitmap_q <= '0;
+        duplicate_q   <= 1'b0;
+        urgent_q      <= held_at_open_i;
+        final_q       <= 1'b0;
+        since_q       <= '0;
       end else begin
         if (load_ack) begin
-          pending_q <= 1'b0;
-          now_q     <= 1'b0;
-          since_q   <= '0;
+          last_count_q  <= snap_count_q;
+          last_bitmap_q <= snap_bitmap_q;
+          duplicate_q   <= 1'b0;
+          urgent_q      <= 1'b0;
+          since_q       <= '0;
           if (snap_count_q > advertised_q) begin
             advertised_q <= snap_count_q;
           end
-        end else if (since_q != '1) begin
-          since_q <= since_q + 1'b1;
-        end
-        // A store in order shows in the count only after its walk a cycle
-        // later, so a store marks the ack pending a cycle late. Otherwise the
-        // first ack after it repeats the old count and holds the real one back
-        // by the coalescing time.
-        changed_q <= store_late_q || walk_i || (consume_i && capped);
-        if (changed_q) begin
-          pending_q <= 1'b1;
+        end else begin
+          if (since_q != '1) begin
+            since_q <= since_q + 1'b1;
+          end
+          // A last packet that the last ack already shows sends nothing
+          if (final_stored && changed) begin
+            urgent_q <= 1'b1;
+          end
         end
         if (duplicate_i) begin
-          now_q <= 1'b1;
+          duplicate_q <= 1'b1;
         end
-        if (all_stored_i && !final_q && phase_i.recv_total != '0) begin
+        if (final_stored) begin
           final_q <= 1'b1;
-          now_q   <= 1'b1;
         end
       end
     end
@@ -277,6 +281,25 @@ module kz_ar_rx_ack
 
   // Assertions
 `ifndef SYNTHESIS
+  // Last stream ack loaded, and whether a duplicate has come since
+  logic [SeqWidth+AckBitmapWidth-1:0] last_sent_q;
+  logic                               duplicate_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_sent_q      <= '0;
+      duplicate_seen_q <= 1'b0;
+    end else if (start_i) begin
+      last_sent_q      <= '0;
+      duplicate_seen_q <= 1'b0;
+    end else begin
+      if (load_ack) begin
+        last_sent_q <= {snap_count_q, snap_bitmap_q};
+      end
+      duplicate_seen_q <= duplicate_i || (duplicate_seen_q && !load_ack && !stop_i);
+    end
+  end
+
   // verilog_format: off
   a_ctrl_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
     ctrl_valid_o && !ctrl_ready_i |=> ctrl_valid_o && $stable(ctrl_o));
@@ -284,6 +307,10 @@ module kz_ar_rx_ack
     load_ack |-> snap_count_q <= consumed_i + seq_t'(run_i));
   a_ack_in_window : assert property (@(posedge clk_i) disable iff (!rst_ni)
     load_ack |-> snap_count_q + seq_t'(early_held_i) <= consumed_i + seq_t'(Window));
+  a_ack_changed : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load_ack && !duplicate_seen_q |-> {snap_count_q, snap_bitmap_q} != last_sent_q);
+  a_ctrl_quiet_in_reset : assert property (@(posedge clk_i)
+    !rst_ni |-> !ctrl_valid_o);
   a_oneshot_or_stream : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(load_oneshot && (load_ack || load_probe)));
   a_error_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
