@@ -750,7 +750,7 @@ Coinciding events
    * - Halt clear and an abort packet
      - an abort that reaches the scheduler after the clear halts the engine
        again. One that reaches it in the same cycle as the clear is relayed
-       but does not halt the engine (a known weakness)
+       and remembered but does not halt the engine (a known weakness)
    * - Two abort packets for different collective numbers
      - both end what they cover, and each is relayed once
    * - A read of ``COMPL`` and a new record

@@ -306,7 +306,9 @@ Scheduler
    * - State
      - Work
    * - ``SchedIdle``
-     - latches the communicator from the registers each cycle. Starts the
+     - latches the communicator from the registers each cycle, the start
+       cycle included, and a start takes its first phase from the registers.
+       Starts the
        next descriptor when enabled, not halting, the queue is not empty, the
        completion FIFO has room and no abort arrives in that cycle.
    * - ``SchedCheck``
@@ -375,7 +377,9 @@ leaves per accepted control request, lowest neighbour first. The engine's own
 abort always finds room, because a relay is taken only while two entries are
 free. The relay memory in the scheduler holds the collective numbers of the
 first four aborts sent or relayed since the last halt clear, fills from the
-bottom and is emptied only by halt clear and reset.
+bottom and is emptied only by halt clear and reset. An abort that reaches the
+scheduler in the cycle of a halt clear is checked against the emptied memory,
+so it is relayed once and remembered in the first entry.
 
 The receiver classifies on registered state of the scheduler. ``early`` names
 the next phase of the running collective while a phase is open, and the phase
@@ -496,6 +500,8 @@ Window
    * - ``timer_q``, ``retry_q``, ``failed_q``
      - retransmission timer, expiries in a row without a reply, retry limit
        reached
+   * - ``replied_q``
+     - a reply of the stream since the last expiry
    * - ``reply_q``, ``match_q``
      - the reply as it arrives, then matched to the stream
 
@@ -518,9 +524,12 @@ since is withdrawn.
 
 The timer runs while packets are unacknowledged, the stream is live and the
 limit has not been reached. Progress of the ack and an expiry restart it. An
-expiry without an ack or wait of the stream since the last one counts, and the
-expiry that would reach ``RETRY_LIMIT`` raises the error instead of a resend,
-with the successor as peer and the oldest packet's step.
+expiry without an ack or wait of the stream since the last one (or in its own
+cycle) counts, an expiry that does not count restarts the row, and the expiry
+that would reach ``RETRY_LIMIT`` raises the error instead of a resend, with the
+successor as peer and the oldest packet's step. Once the limit is reached the
+window offers no pick and the output starts no packet until the stop empties
+its queues.
 
 Forward queue
 ~~~~~~~~~~~~~
@@ -956,7 +965,8 @@ in every simulation.
        control request held, stop only in ``SchedStop``, copy start only in
        ``SchedCopy``, completion only with memory idle, planner free at its
        start, room for the own flood, each relay once with a free entry,
-       relay memory filled from the bottom
+       relay memory filled from the bottom and holding only the new entry
+       after a halt clear, a start latching the communicator written last
    * - ``kz_ar_sched_plan``
      - start only when idle, ordered region, legal ring, divider within its
        24 bits, remainder below k,
@@ -984,7 +994,7 @@ in every simulation.
      - at most 16 sent and unacknowledged, issue within two windows, sent in
        order, a wait held only with packets out, take only of a valid pick,
        pick and marks only of unacknowledged packets, error a pulse, nothing
-       sent after the limit
+       sent after the limit, the limit only after an expiry with no reply
    * - ``kz_ar_tx_fwd``
      - input held, take and skip only of a ready head and never both, free,
        drop and read only of issued slots, a piece at most eight flits, one
@@ -995,7 +1005,8 @@ in every simulation.
    * - ``kz_ar_tx_queue``
      - no overflow, no underflow
    * - ``kz_ar_tx_out``
-     - control first at a boundary, nothing acknowledged sent, new packets
+     - control first at a boundary, no packet started while the stream has
+       failed, nothing acknowledged sent, new packets
        only in the window, one head per cycle, read slots allocated with room,
        read data only for a used slot, frees only of complete slots, body
        count within the piece, registered ready heads true, resends from

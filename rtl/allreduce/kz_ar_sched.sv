@@ -160,6 +160,7 @@ module kz_ar_sched
   phase_list_t finished_q;
   phase_list_t phase_list;
   phase_e first_phase;
+  phase_e start_phase;
   logic next_exists;
   phase_e next_phase;
   logic [1:0] dim;
@@ -231,6 +232,7 @@ module kz_ar_sched
   logic flood_spare;
   logic [RelayEntries-1:0] relay_valid_q;
   coll_t [RelayEntries-1:0] relay_coll_q;
+  logic [RelayEntries-1:0] relay_valid;
   logic [RelayEntries-1:0] relay_seen;
   logic [RelayEntries-1:0] relay_free;
   logic remember;
@@ -320,9 +322,11 @@ module kz_ar_sched
 
   assign compl_valid_o = !compl_empty;
 
-  // Phase list of the latched communicator
+  // Phase list of the latched communicator, and the first phase of the
+  // communicator that a start latches
   assign phase_list = list_of(comm_q.size);
   assign first_phase = first_of(phase_list);
+  assign start_phase = first_of(list_of(settings_i.comm.size));
   assign next_phase = first_of(phase_list & above(cur_phase_q));
   assign next_exists = (phase_list & above(cur_phase_q)) != '0;
   assign dim = phase_dim(cur_phase_q);
@@ -404,13 +408,16 @@ module kz_ar_sched
   // between neighbours for ever.
   assign own_flood = failure.valid && failure.cause != CauseAbortPkt;
 
+  // An abort in the cycle of a halt clear is decided on the emptied memory
+  assign relay_valid = halt_cleared ? '0 : relay_valid_q;
+
   always_comb begin
     foreach (relay_seen[i]) begin
-      relay_seen[i] = relay_valid_q[i] && relay_coll_q[i] == abort_in_i.coll;
+      relay_seen[i] = relay_valid[i] && relay_coll_q[i] == abort_in_i.coll;
     end
   end
 
-  assign relay_free = ~relay_valid_q & (relay_valid_q + 1'b1);
+  assign relay_free = ~relay_valid & (relay_valid + 1'b1);
   assign relay = abort_live && !own_flood && flood_spare && relay_seen == '0 && relay_free != '0;
   assign remember = own_flood || relay;
   assign remember_coll = own_flood ? cur_coll_q : abort_in_i.coll;
@@ -527,7 +534,8 @@ module kz_ar_sched
     end else begin
       copy_start_q <= 1'b0;
 
-      if (state_q == SchedIdle && !start) begin
+      // Communicator as it stands at the start
+      if (state_q == SchedIdle) begin
         comm_q <= settings_i.comm;
       end
 
@@ -554,7 +562,7 @@ module kz_ar_sched
               desc_q      <= desc_head;
               cur_coll_q  <= next_coll_q;
               next_coll_q <= next_coll_q + 1'b1;
-              cur_phase_q <= first_phase;
+              cur_phase_q <= start_phase;
               running_q   <= 1'b1;
               finished_q  <= '0;
               state_q     <= SchedCheck;
@@ -813,7 +821,7 @@ module kz_ar_sched
       next_first_q.valid <= settings_i.enable && !halting_q && !desc_empty &&
           (!running_q || recv_all_done);
       next_first_q.coll <= next_coll_q;
-      next_first_q.phase <= first_of(list_of(settings_i.comm.size));
+      next_first_q.phase <= start_phase;
 
       irq_events_q[IrqCompl] <= compl_push;
       irq_events_q[IrqHalted] <= state_q == SchedFlush && !compl_push && desc_empty;
@@ -909,6 +917,10 @@ module kz_ar_sched
     relay |-> $onehot(relay_free) && relay_seen == '0);
   a_relay_memory_packed : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (relay_valid_q & (relay_valid_q + 1'b1)) == '0);
+  a_relay_memory_cleared : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    halt_cleared |=> relay_valid_q == RelayEntries'($past(remember)));
+  a_start_latches_comm : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start |=> comm_q == $past(settings_i.comm) && cur_phase_q == first_phase);
 `endif
   // verilog_format: on
 

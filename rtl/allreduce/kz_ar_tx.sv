@@ -89,6 +89,7 @@ module kz_ar_tx
   logic         walk_last;
   logic         issue_open;
   logic         send_open;
+  logic         failed;
   logic         pick_valid;
   seq_t         pick_seq;
   piece_t       pick_piece;
@@ -227,6 +228,7 @@ module kz_ar_tx
     .seq_next_o     (seq_next),
     .issue_open_o   (issue_open),
     .send_open_o    (send_open),
+    .failed_o       (failed),
     .acked_o        (acked),
     .done_o         (window_done),
     .error_o        (error_o)
@@ -419,6 +421,7 @@ module kz_ar_tx
     .succ_i         (phase_i.succ),
     .acked_i          (acked),
     .send_open_i      (send_open),
+    .failed_i         (failed),
     .push_retx_i      (issue_fire && issue_q.retx),
     .push_retx_ready_o(push_retx_ready),
     .push_new_i       (issue_fire && !issue_q.retx),

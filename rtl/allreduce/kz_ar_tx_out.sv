@@ -30,6 +30,7 @@ module kz_ar_tx_out
   input  node_t                    succ_i,
   input  seq_t                     acked_i,
   input  logic                     send_open_i,
+  input  logic                     failed_i,
   input  logic                     push_retx_i,
   output logic                     push_retx_ready_o,
   input  logic                     push_new_i,
@@ -293,11 +294,12 @@ module kz_ar_tx_out
   // stream is gone or the ack has overtaken it. The flush cycle itself drops
   // too, because the phase fields that the head flit takes may already be the
   // next stream's. A resend that is ready goes before any new packet, and a
-  // new packet also needs the window open.
+  // new packet also needs the window open. A failed stream sends nothing in
+  // the cycle before the stop clears its queues.
   assign retx_ready = retx_ready_q;
   assign retx_discard = flush_i || retx_stale || seq_before(retx_head.seq, acked_i);
   assign retx_act = !in_packet_q && retx_valid && retx_ready;
-  assign retx_go = retx_act && (retx_discard || (credit && !ctrl_valid_i));
+  assign retx_go = retx_act && (retx_discard || (credit && !ctrl_valid_i && !failed_i));
 
   assign new_ready = new_ready_q;
   assign new_discard = flush_i || new_stale || seq_before(new_head.seq, acked_i);
@@ -583,6 +585,8 @@ module kz_ar_tx_out
   assert property (@(posedge clk_i) disable iff (!rst_ni) send_head |-> !seq_before(head.seq, acked_i));
   a_new_in_window :
   assert property (@(posedge clk_i) disable iff (!rst_ni) send_head && !retx_act |-> send_open_i);
+  a_no_head_while_failed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) failed_i |-> !send_head);
   a_one_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(send_ctrl && send_head));
   a_alloc_room :

@@ -41,6 +41,7 @@ module kz_ar_tx_window
   output seq_t         seq_next_o,
   output logic         issue_open_o,
   output logic         send_open_o,
+  output logic         failed_o,
   output seq_t         acked_o,
   output logic         done_o,
   output kz_ar_error_t error_o
@@ -111,6 +112,7 @@ module kz_ar_tx_window
   logic                renewed_q;
   time_t               timer_q;
   limit_t              retry_q;
+  logic                replied_q;
   kz_ar_reply_t        reply_q;
   match_t              match_q;
   kz_ar_error_t        error_q;
@@ -118,6 +120,7 @@ module kz_ar_tx_window
   logic                stream_ack;
   logic                stream_wait;
   logic                replied;
+  logic                answered;
   near_t               advance;
   logic                progress;
   logic                repeated;
@@ -241,7 +244,8 @@ module kz_ar_tx_window
   assign timer_run = active_i && !failed_q && !done_q && unacked_sent != '0;
   assign expired = timer_run && !progress && ({1'b0, timer_q} + 1'b1) >= {1'b0, retx_time_i};
   assign limit_hit = (retry_q + 1'b1) >= retry_limit_i;
-  assign resend = expired && (replied || !limit_hit);
+  assign answered = replied || replied_q;
+  assign resend = expired && (answered || !limit_hit);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -253,18 +257,26 @@ module kz_ar_tx_window
     end
   end
 
-  // Expiries in a row without an ack or wait of the stream
+  // Expiries in a row without an ack or wait of the stream. A reply counts
+  // for the next expiry, or for the expiry of its own cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      retry_q  <= '0;
-      failed_q <= 1'b0;
-      error_q  <= '0;
+      retry_q   <= '0;
+      replied_q <= 1'b0;
+      failed_q  <= 1'b0;
+      error_q   <= '0;
     end else begin
       error_q <= '0;
+      if (start_i || expired) begin
+        replied_q <= 1'b0;
+      end else if (replied) begin
+        replied_q <= 1'b1;
+      end
+
       if (start_i) begin
         retry_q  <= '0;
         failed_q <= 1'b0;
-      end else if (replied) begin
+      end else if (expired && answered) begin
         retry_q <= '0;
       end else if (expired && limit_hit) begin
         retry_q        <= '0;
@@ -333,8 +345,9 @@ module kz_ar_tx_window
   end
 
   // A pick is offered while its mark stands, so an ack or a take since the
-  // pick was made withdraws it
-  assign pick_valid_o = pick_q.valid && mark_q[pick_q.slot] && !renewed_q;
+  // pick was made withdraws it. A failed stream offers none, because its
+  // marks are cleared only a cycle after the failure.
+  assign pick_valid_o = pick_q.valid && mark_q[pick_q.slot] && !renewed_q && !failed_q;
   assign pick_seq_o = table_q[pick_q.slot].seq;
   assign pick_piece_o = table_q[pick_q.slot].piece;
   assign pick_step_o = table_q[pick_q.slot].step;
@@ -344,6 +357,7 @@ module kz_ar_tx_window
   assign seq_next_o = seq_next_q;
   assign issue_open_o = active_i && !failed_q && !done_q && issued < issue_dist_t'(IssueAhead);
   assign send_open_o = active_i && !failed_q && !waiting_q && unacked_sent < dist_t'(Window);
+  assign failed_o = failed_q;
   assign acked_o = acked_q;
   assign done_o = done_q;
   assign error_o = error_q;
@@ -385,6 +399,9 @@ module kz_ar_tx_window
   assert property (@(posedge clk_i) disable iff (!rst_ni) resend_q |=> !resend_q);
   a_no_sends_while_failed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) failed_q |-> !new_i && !pick_take_i);
+  a_limit_after_silence :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    error_q.valid |-> $past(expired && !answered));
 `endif
 
 endmodule
