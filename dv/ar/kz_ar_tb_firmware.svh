@@ -34,6 +34,7 @@ class kz_ar_tb_firmware;
 
   task write(bit [11:0] addr, bit [31:0] data);
     apb.write(addr, data);
+    if (addr == RegRetxTime) retx_setting[index] = data[19:0] < 64 ? 64 : data[19:0];
   endtask
 
   task read(bit [11:0] addr, output bit [31:0] data);

@@ -46,8 +46,9 @@ class kz_ar_tb_host;
     return current == null && new_queue.size() == 0 && reinject_queue.size() == 0 && !rx_open;
   endfunction
 
-  // New host packet of 1 to 9 flits to a random target; a marked one has the collective bit set
-  function void make_packet(int to, int flits);
+  // New host packet to a target; a marked one has the collective bit set. A packet longer than nine
+  // flits is cut by the router and is not expected anywhere.
+  function kz_ar_tb_packet make_packet(int to, int flits);
     kz_ar_tb_packet packet = new();
     kz_ar_tb_packet expected;
     bit [127:0] head = random_flit();
@@ -62,13 +63,14 @@ class kz_ar_tb_host;
 
     expected = packet.copy();
     expected.flits[0][2*NodeWidth-1:NodeWidth] = network.node_of[index];
-    scoreboard.host_expect(id, to, expected);
+    if (flits <= MaxPacketFlits) scoreboard.host_expect(id, to, expected);
 
     if (coll_bit_percent != 0 && chance(coll_bit_percent)) begin
       packet.flits[0][HeaderWidth] = 1'b1;
       coll_bits_set++;
     end
     new_queue.push_back(packet);
+    return packet;
   endfunction
 
   function void step();
@@ -100,7 +102,7 @@ class kz_ar_tb_host;
       end
     end
     if (rate_permille != 0 && targets.size() != 0 && $urandom_range(999, 0) < rate_permille)
-      make_packet(targets[$urandom_range(targets.size() - 1, 0)], $urandom_range(MaxPacketFlits, 1));
+      void'(make_packet(targets[$urandom_range(targets.size() - 1, 0)], $urandom_range(MaxPacketFlits, 1)));
     if (current == null) begin
       if (reinject_queue.size() != 0) current = reinject_queue.pop_front();
       else if (new_queue.size() != 0) current = new_queue.pop_front();

@@ -29,6 +29,8 @@ class kz_ar_tb_memory;
 
   // Knobs
   int unsigned latency_mean = 100;
+  int unsigned latency_min = 0;
+  int unsigned latency_max = 0;
   int unsigned aw_ready_percent = 80;
   int unsigned w_ready_percent = 80;
   int unsigned ar_ready_percent = 80;
@@ -124,7 +126,9 @@ class kz_ar_tb_memory;
     return reads.size() == 0 && write_addr.size() == 0 && writes.size() == 0 && w_data.size() == 0;
   endfunction
 
+  // A range, when given, replaces the mean
   function int unsigned latency();
+    if (latency_max != 0) return $urandom_range(latency_max, latency_min);
     if (latency_mean < 2) return 1;
     return $urandom_range(latency_mean + latency_mean / 2, latency_mean - latency_mean / 2);
   endfunction

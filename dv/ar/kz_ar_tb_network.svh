@@ -22,8 +22,31 @@ class kz_ar_tb_network;
   int unsigned eject_host_permille = 0;
   int unsigned ingress_ready_percent = 100;
 
-  // A dead node neither sends nor receives, as when the router drops at a dead destination
+  // A dead node neither sends nor receives, as when the router drops at a dead destination. A
+  // muted one takes its packets and answers nothing.
   bit          dead[MaxEngines];
+  bit          mute[MaxEngines];
+
+  // Acks of this engine arrive as a wait at once and as the ack ack_hold cycles later, as from a
+  // busy successor
+  int          ack_to_wait = -1;
+  int unsigned ack_hold = 250;
+
+  // Engine packets as they enter the network, kept while keep_log is set
+  bit             keep_log = 0;
+  kz_ar_tb_packet log[$];
+
+  // Host packets that the router closes at a ninth beat without TLAST, and the state of dropping
+  // the rest of such a packet up to its TLAST. Other packets may come before that rest, because
+  // the engine ends a host packet at its ninth beat.
+  int unsigned    cut_host[MaxEngines];
+  kz_ar_tb_packet cut_packets[$];
+  bit             discard[MaxEngines];
+  bit             in_reset[MaxEngines];
+
+  // First cycle in which the head beat now waiting at ingress was presented
+  int unsigned    head_shown[MaxEngines];
+  bit             head_showing[MaxEngines];
 
   // Packets of one collective number are copied here when record_coll matches, for late replays
   int          record_coll = -1;
@@ -71,6 +94,11 @@ class kz_ar_tb_network;
       pins[e] = node_vif[e];
       node_of[e] = e;
       dead[e] = 0;
+      mute[e] = 0;
+      cut_host[e] = 0;
+      discard[e] = 0;
+      in_reset[e] = 0;
+      head_showing[e] = 0;
       open[e] = null;
       current[e] = null;
       beat[e] = 0;
@@ -112,31 +140,52 @@ class kz_ar_tb_network;
   function void step_ingress(int e);
     kz_axis_in_req_t req = pins[e].rtr_in_req;
     if (pins[e].rst_n !== 1'b1) begin
+      if (!in_reset[e] && scoreboard != null) scoreboard.forget(e);
+      in_reset[e] = 1;
+      retx_setting[e] = DefaultRetxTime;
       open[e] = null;
+      discard[e] = 0;
+      head_showing[e] = 0;
       in_ready[e] = 0;
       pins[e].rtr_in_rsp <= '0;
       return;
     end
+    in_reset[e] = 0;
 
+    if (req.tvalid === 1'b1 && req.tuser.first && !head_showing[e]) begin
+      head_showing[e] = 1;
+      head_shown[e] = now();
+    end
     if (in_ready[e] && req.tvalid === 1'b1) begin
       if (req.tuser.first) begin
         if (open[e] != null) tb_error($sformatf("engine %0d: first beat inside a packet", e));
         open[e] = new();
         open[e].from = e;
         open[e].reinject = req.tuser.reinject;
+        open[e].shown_at = head_shown[e];
         open[e].taken_at = now();
+        head_showing[e] = 0;
       end else if (open[e] == null) begin
-        tb_error($sformatf("engine %0d: router ingress beat outside a packet", e));
+        if (!discard[e]) tb_error($sformatf("engine %0d: router ingress beat outside a packet", e));
+        else if (req.tlast) discard[e] = 0;
       end else if (req.tuser.reinject != open[e].reinject) begin
         tb_error($sformatf("engine %0d: TUSER.reinject changed inside a packet", e));
       end
       if (open[e] != null) begin
         open[e].flits.push_back(req.tdata);
-        if (open[e].flits.size() > MaxPacketFlits)
-          tb_error($sformatf("engine %0d: packet of more than %0d flits", e, MaxPacketFlits));
         if (req.tlast) begin
           route(open[e]);
           open[e] = null;
+        end else if (open[e].flits.size() == MaxPacketFlits) begin
+          // The router ends the packet with a poisoned tail, so it never arrives, and drops the
+          // beats after it up to TLAST
+          if (open[e].engine())
+            tb_error($sformatf("engine %0d: engine packet of %0d flits without TLAST", e, MaxPacketFlits));
+          $display("cycle %0d: engine %0d: host packet cut at beat %0d without TLAST", now(), e, MaxPacketFlits);
+          cut_host[e]++;
+          cut_packets.push_back(open[e]);
+          open[e] = null;
+          discard[e] = 1;
         end
       end
     end
@@ -171,12 +220,13 @@ class kz_ar_tb_network;
       engine_sent[e][packet.kind()]++;
       if (packet.kind() == KindData) data_flits += packet.flits.size();
       if (scoreboard != null) scoreboard.on_engine_packet(e, packet);
+      if (keep_log) log.push_back(packet.copy());
       if (record_coll >= 0 && packet.kind() == KindData && packet.coll() == record_coll)
         recorded.push_back(packet.copy());
     end
 
     dest = packet.dest();
-    if (!index_of.exists(dest) || dead[index_of[dest]] || dead[e]) begin
+    if (!index_of.exists(dest) || dead[index_of[dest]] || dead[e] || (mute[e] && packet.engine())) begin
       dropped_dead++;
       return;
     end
@@ -206,6 +256,14 @@ class kz_ar_tb_network;
       schedule(index_of[dest], packet, hold);
       return;
     end
+
+    if (packet.engine() && packet.kind() == KindAck && e == ack_to_wait) begin
+      kz_ar_tb_packet wait_packet = kz_ar_tb_packet::control(KindWait, node_of[e], dest, packet.coll(),
+                                                             packet.phase());
+      schedule(index_of[dest], wait_packet, delay());
+      schedule(index_of[dest], packet, ack_hold + delay(), 0);
+      return;
+    end
     schedule(index_of[dest], packet, delay());
   endfunction
 
@@ -215,10 +273,10 @@ class kz_ar_tb_network;
 
   // Queued by delivery time. Without reordering a packet never passes an earlier one to the
   // same engine, apart from late deliveries.
-  function void schedule(int to, kz_ar_tb_packet packet, int unsigned wait_cycles);
+  function void schedule(int to, kz_ar_tb_packet packet, int unsigned wait_cycles, bit keep_order = 1);
     int unsigned at = now() + wait_cycles;
     int position;
-    if (!reorder && wait_cycles < late_min) begin
+    if (keep_order && !reorder && wait_cycles < late_min) begin
       if (at < last_deliver[to]) at = last_deliver[to];
       last_deliver[to] = at;
     end
@@ -295,7 +353,11 @@ class kz_ar_tb_network;
         stall_run[e] = 0;
         beat[e]++;
         if (beat[e] == current[e].flits.size()) begin
-          if (current[e].engine() && !current[e].reinject) note_delivered(e, current[e]);
+          current[e].arrived_at = now();
+          if (current[e].engine() && !current[e].reinject) begin
+            note_delivered(e, current[e]);
+            if (scoreboard != null) scoreboard.on_delivered(e, current[e]);
+          end
           delivered[e]++;
           current[e] = null;
           beat[e] = 0;

@@ -5,8 +5,10 @@ class kz_ar_tb_packet;
   int          from;
   bit          reinject;
   bit [1:0]    cause;
+  int unsigned shown_at;
   int unsigned taken_at;
   int unsigned deliver_at;
+  int unsigned arrived_at;
   int unsigned serial;
 
   static int unsigned next_serial = 0;
@@ -21,9 +23,28 @@ class kz_ar_tb_packet;
     other.from = from;
     other.reinject = reinject;
     other.cause = cause;
+    other.shown_at = shown_at;
     other.taken_at = taken_at;
     other.deliver_at = deliver_at;
     return other;
+  endfunction
+
+  // One-flit engine packet as the router delivers it, for packets the testbench makes up
+  static function kz_ar_tb_packet control(kind_e kind, int unsigned src, int unsigned dest, int unsigned coll,
+                                          int unsigned phase, bit [KindFieldsWidth-1:0] fields = '0);
+    kz_ar_tb_packet packet = new();
+    kz_ar_head_t head;
+    bit [HeaderWidth-1:0] router = '0;
+    head = '0;
+    head.coll_bit = 1'b1;
+    head.kind = kind;
+    head.coll = coll;
+    head.phase = phase_e'(phase);
+    head.fields = fields;
+    router[NodeWidth-1:0] = dest;
+    router[2*NodeWidth-1:NodeWidth] = src;
+    packet.flits.push_back({head, router});
+    return packet;
   endfunction
 
   function bit engine();

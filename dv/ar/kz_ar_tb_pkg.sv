@@ -60,6 +60,9 @@ package kz_ar_tb_pkg;
   virtual kz_ar_tb_if      tb_vif;
   virtual kz_ar_tb_node_if node_vif [MaxEngines];
 
+  // RETX_TIME of each engine as last written, for the checks of sends after a failure
+  int unsigned retx_setting[MaxEngines] = '{default: DefaultRetxTime};
+
   int unsigned error_count = 0;
   int unsigned error_print_limit = 200;
 

@@ -13,6 +13,40 @@ class kz_ar_tb_scoreboard;
   int unsigned    host_delivered;
   int unsigned    host_lost_count;
 
+  // Sends after a failure: the collective numbers each engine has sent an abort for, its recent
+  // data packets, and by stream the sequence numbers sent, the highest ack count delivered and
+  // the last restart of the retransmission timer
+  typedef struct {
+    int unsigned shown_at;
+    int unsigned coll;
+    string       text;
+  } sent_t;
+
+  bit          aborted     [MaxEngines][int unsigned];
+  sent_t       recent_data [MaxEngines][$];
+  int unsigned last_stream [MaxEngines];
+  int unsigned sent_top    [int unsigned];
+  int unsigned acked_top   [int unsigned];
+  int unsigned restart_at  [int unsigned];
+  bit          restart_send[int unsigned];
+  int unsigned failed_at   [MaxEngines][int unsigned];
+
+  // The paths between the router port and the timer are not specified. An expiry is placed up to
+  // this many cycles after the periods counted from the ack that restarted the timer, or up to
+  // this many cycles before those counted from the head of the packet that started it. A head
+  // counts from the cycle it is first presented, because TVALID may not be withdrawn.
+  int unsigned fail_slack = 4;
+
+  // Acks by stream: the last one sent, and the duplicate data packets delivered and not yet
+  // answered. The answer to a duplicate can wait behind a data packet at a slow router port, so
+  // one delivered up to this many cycles before a repeated ack accounts for it.
+  kz_ar_ack_fields_t last_ack    [int unsigned];
+  int unsigned       last_ack_at [int unsigned];
+  int unsigned       duplicates  [int unsigned][$];
+  bit                seen_seq    [int unsigned][int unsigned];
+  int unsigned       duplicate_window = 64;
+  int unsigned       ack_repeat_checks;
+
   // Figures
   int unsigned records;
   int unsigned collectives_passed;
@@ -98,6 +132,117 @@ class kz_ar_tb_scoreboard;
     return $sformatf("%08h", {data[offset+3], data[offset+2], data[offset+1], data[offset]});
   endfunction
 
+  function int unsigned stream_key(int e, int unsigned coll, int unsigned phase);
+    return (e << 19) | (coll << 3) | phase;
+  endfunction
+
+  // State of an engine that is reset, so that collective numbers may be used again
+  function void forget(int engine);
+    int unsigned keys[$];
+    aborted[engine].delete();
+    recent_data[engine].delete();
+    failed_at[engine].delete();
+    foreach (sent_top[key]) if ((key >> 19) == engine) keys.push_back(key);
+    foreach (seen_seq[key]) if ((key >> 19) == engine) keys.push_back(key);
+    foreach (last_ack[key]) if ((key >> 19) == engine) keys.push_back(key);
+    foreach (acked_top[key]) if ((key >> 19) == engine) keys.push_back(key);
+    foreach (keys[i]) begin
+      sent_top.delete(keys[i]);
+      acked_top.delete(keys[i]);
+      restart_at.delete(keys[i]);
+      restart_send.delete(keys[i]);
+      last_ack.delete(keys[i]);
+      last_ack_at.delete(keys[i]);
+      seen_seq.delete(keys[i]);
+      duplicates.delete(keys[i]);
+    end
+  endfunction
+
+  // Engine packets delivered to an engine by the network
+  function void on_delivered(int engine, kz_ar_tb_packet packet);
+    int unsigned key = stream_key(engine, packet.coll(), packet.phase());
+    if (packet.kind() == KindAck) begin
+      kz_ar_ack_fields_t ack = packet.ack_fields();
+      int unsigned top = acked_top.exists(key) ? acked_top[key] : 0;
+      if (ack.whole) acked_top[key] = 1 << SeqWidth;
+      else if (ack.count > top) begin
+        acked_top[key] = ack.count;
+        restart_at[key] = now();
+        restart_send[key] = 0;
+      end
+    end else if (packet.kind() == KindData) begin
+      kz_ar_data_fields_t data = packet.data_fields();
+      if (seen_seq.exists(key) && seen_seq[key].exists(data.seq)) duplicates[key].push_back(now());
+      seen_seq[key][data.seq] = 1;
+    end
+  endfunction
+
+  // No data packet of a collective follows the engine's abort for it. The timer of the stream
+  // restarts when an ack advances the count and when a packet is sent with none unacknowledged.
+  function void check_data_sent(int engine, kz_ar_tb_packet packet);
+    kz_ar_data_fields_t data = packet.data_fields();
+    int unsigned key = stream_key(engine, packet.coll(), packet.phase());
+    int unsigned top = sent_top.exists(key) ? sent_top[key] : 0;
+    int unsigned covered = acked_top.exists(key) ? acked_top[key] : 0;
+    sent_t sent;
+    if (aborted[engine].exists(packet.coll()))
+      tb_error($sformatf("engine %0d: %s after the engine sent an abort for its collective", engine,
+                         packet.describe()));
+    if (covered >= top) begin
+      restart_at[key] = packet.shown_at;
+      restart_send[key] = 1;
+    end
+    if (data.seq + 1 > top) sent_top[key] = data.seq + 1;
+    last_stream[engine] = key;
+    sent.shown_at = packet.shown_at;
+    sent.coll = packet.coll();
+    sent.text = packet.describe();
+    recent_data[engine].push_back(sent);
+    if (recent_data[engine].size() > 256) void'(recent_data[engine].pop_front());
+  endfunction
+
+  // An engine's own RETRY_LIMIT abort: the collective ended at the last expiry before it, a whole
+  // number of periods after the last restart of the timer of its stream
+  function void check_abort_sent(int engine, kz_ar_tb_packet packet);
+    kz_ar_abort_fields_t fields = packet.abort_fields();
+    int unsigned coll = packet.coll();
+    int unsigned key = last_stream[engine];
+    int unsigned period = retx_setting[engine];
+    if (fields.cause == CauseDisabled) return;
+    if (fields.cause == CauseRetryLimit && fields.origin == packet.src() && !aborted[engine].exists(coll) &&
+        ((key >> 3) & 16'hFFFF) == coll && restart_at.exists(key) &&
+        packet.shown_at - restart_at[key] + fail_slack >= period) begin
+      int unsigned start = restart_send[key] ? restart_at[key] - fail_slack : restart_at[key];
+      int unsigned expiry = start + (packet.shown_at - start) / period * period;
+      failed_at[engine][coll] = expiry;
+      for (int i = 0; i < recent_data[engine].size(); i++)
+        if (recent_data[engine][i].coll == coll && recent_data[engine][i].shown_at > expiry + fail_slack)
+          tb_error($sformatf("engine %0d: %s presented in cycle %0d, after the expiry near cycle %0d that ended its collective",
+                             engine, recent_data[engine][i].text, recent_data[engine][i].shown_at, expiry));
+    end
+    aborted[engine][coll] = 1;
+  endfunction
+
+  // An ack that repeats the stream's previous one answers a duplicate of the stream, and each
+  // duplicate accounts for one such ack. Whole-phase acks answer finished phases and are left out.
+  function void check_ack_sent(int engine, kz_ar_tb_packet packet);
+    kz_ar_ack_fields_t ack = packet.ack_fields();
+    int unsigned key = stream_key(engine, packet.coll(), packet.phase());
+    if (ack.whole) return;
+    ack_repeat_checks++;
+    if (last_ack.exists(key) && last_ack[key] == ack) begin
+      while (duplicates.exists(key) && duplicates[key].size() != 0 &&
+             duplicates[key][0] + duplicate_window < now())
+        void'(duplicates[key].pop_front());
+      if (duplicates.exists(key) && duplicates[key].size() != 0) void'(duplicates[key].pop_front());
+      else
+        tb_error($sformatf("engine %0d: %s repeats its ack of cycle %0d with no duplicate to answer",
+                           engine, packet.describe(), last_ack_at[key]));
+    end
+    last_ack[key] = ack;
+    last_ack_at[key] = now();
+  endfunction
+
   // Engine packets as they enter the network
   function void on_engine_packet(int engine, kz_ar_tb_packet packet);
     kz_ar_head_t head = packet.head();
@@ -105,8 +250,11 @@ class kz_ar_tb_scoreboard;
       tb_error($sformatf("engine %0d: packet of kind %0d", engine, head.kind));
       return;
     end
+    if (head.kind == KindAbort) check_abort_sent(engine, packet);
+    if (head.kind == KindAck) check_ack_sent(engine, packet);
     if (head.kind == KindData) begin
       kz_ar_data_fields_t fields = packet.data_fields();
+      check_data_sent(engine, packet);
       data_packets++;
       if (fields.reserved != 0) tb_error($sformatf("engine %0d: data packet with bits 127:123 set", engine));
       if (by_number.exists(head.coll)) begin

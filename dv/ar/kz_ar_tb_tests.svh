@@ -25,7 +25,9 @@ class kz_ar_tb_tests;
       "ar_err_memory_write", "ar_err_descriptor", "ar_err_firmware", "ar_err_firmware_first", "ar_err_firmware_idle",
       "ar_err_flood_halt", "ar_reset_one", "ar_apb_first_cycle", "ar_regs", "ar_irq", "ar_host_coll_bit",
       "ar_random_1", "ar_random_2", "ar_random_3", "ar_random_4", "ar_random_5", "ar_random_6",
-      "ar_drop_heavy", "ar_late_wait", "ar_host_load", "ar_backpressure", "ar_perf_bandwidth", "ar_perf_latency":
+      "ar_drop_heavy", "ar_late_wait", "ar_host_load", "ar_backpressure", "ar_perf_bandwidth", "ar_perf_latency",
+      "ar_comm_queue", "ar_retry_reply", "ar_fail_no_send", "ar_relay_halt_clear", "ar_ack_repeat",
+      "ar_host_ninth_beat", "ar_reset_ready":
         return 1;
       default: return 0;
     endcase
@@ -98,6 +100,13 @@ class kz_ar_tb_tests;
       "ar_backpressure": backpressure();
       "ar_perf_bandwidth": perf_bandwidth();
       "ar_perf_latency": perf_latency();
+      "ar_comm_queue": comm_queue();
+      "ar_retry_reply": retry_reply();
+      "ar_fail_no_send": fail_no_send();
+      "ar_relay_halt_clear": relay_halt_clear();
+      "ar_ack_repeat": ack_repeat();
+      "ar_host_ninth_beat": host_ninth_beat();
+      "ar_reset_ready": reset_ready();
       default: begin
         tb_error($sformatf("unknown test %s", name));
         return;
@@ -985,5 +994,508 @@ class kz_ar_tb_tests;
       end
       env.result($sformatf("allreduce_256_bytes_%0d", i), last - first, "cycles");
     end
+  endtask
+
+  // Logged engine packets of one kind from an engine, for one collective number
+  function void logged(int e, kind_e kind, int unsigned coll, ref kz_ar_tb_packet found[$]);
+    found.delete();
+    foreach (env.network.log[i]) begin
+      kz_ar_tb_packet packet = env.network.log[i];
+      if (packet.from == e && packet.kind() == kind && packet.coll() == coll) found.push_back(packet);
+    end
+  endfunction
+
+  // Cycle of the first data packet of a collective from an engine, 0 if none came in time
+  task wait_first_data(int e, int unsigned coll, int unsigned limit, output int unsigned taken_at);
+    kz_ar_tb_packet found[$];
+    int unsigned start = now();
+    taken_at = 0;
+    while (now() - start < limit) begin
+      logged(e, KindData, coll, found);
+      if (found.size() != 0) begin
+        taken_at = found[0].taken_at;
+        return;
+      end
+      env.wait_cycles(1);
+    end
+    tb_error($sformatf("engine %0d sent no data packet of collective %0d within %0d cycles", e, coll, limit));
+  endtask
+
+  // Data packets sent again, grouped into bursts that start more than half a period apart
+  function void retransmissions(int e, int unsigned coll, int unsigned period, ref int unsigned bursts[$]);
+    kz_ar_tb_packet found[$];
+    bit sent[int unsigned];
+    int unsigned last = 0;
+    bursts.delete();
+    logged(e, KindData, coll, found);
+    foreach (found[i]) begin
+      int unsigned key = (found[i].phase() << 24) | found[i].data_fields().seq;
+      if (sent.exists(key)) begin
+        if (bursts.size() == 0 || found[i].taken_at > last + period / 2) bursts.push_back(found[i].taken_at);
+        last = found[i].taken_at;
+      end
+      sent[key] = 1;
+    end
+  endfunction
+
+  // A communicator change at engine 0 while it runs a collective, with the next descriptor
+  // queued behind it. Engines 0 and 1 form a ring along X, engines 2 and 0 one along Y.
+  task comm_queue();
+    kz_ar_tb_comm first;
+    kz_ar_tb_comm second;
+    kz_ar_tb_coll colls[2];
+    kz_ar_tb_firmware::status_t status;
+    kz_ar_tb_packet found[$];
+    int unsigned misdirected = 0;
+    if (!need(3, "communicator change")) return;
+    env.network.keep_log = 1;
+    first = env.make_comm(2, 1, 1, '{0, 1}, $urandom_range(65535, 0));
+    second = env.make_comm(1, 2, 1, '{2, 0}, (first.next_coll + 1) % 65536);
+    env.form(first);
+    env.program_member(second, 0);
+    env.fw[2].set_enable(1);
+    colls[0] = env.make_coll(first, 8000, TypeFp32, OpSum, "first ring");
+    colls[1] = env.make_coll(second, 3000, TypeInt32, OpMax, "second ring");
+    env.post_all(colls[0], 20);
+    env.wait_cycles(300);
+
+    // Settings of the second ring at engine 0, then its descriptor, all while the first runs
+    env.fw[0].set_comm(1, 2, 1, 0, 1, 0);
+    for (int d = 0; d < 3; d++)
+      env.fw[0].set_neighbours(d, env.network.node_of[second.neighbour(1, d, 1)],
+                               env.network.node_of[second.neighbour(1, d, -1)]);
+    env.post(colls[1], 0);
+    env.fw[0].read_status(status);
+    if (!status.running || status.coll != colls[0].number[15:0])
+      tb_error($sformatf("engine 0 no longer runs collective %0d when the second one is queued (coll %0d)",
+                         colls[0].number, status.coll));
+    env.post(colls[1], 2);
+    env.wait_coll(colls[0], CollLimit);
+    env.wait_coll(colls[1], 100000);
+
+    // Every data packet of the second collective from engine 0 goes to engine 2
+    logged(0, KindData, colls[1].number, found);
+    foreach (found[i])
+      if (found[i].dest() != env.network.node_of[2]) begin
+        if (misdirected == 0)
+          tb_error($sformatf("engine 0: %s, expected destination %03h of the second ring", found[i].describe(),
+                             env.network.node_of[2]));
+        misdirected++;
+      end
+    $display("engine 0 sent %0d data packets of the second collective, %0d outside its ring", found.size(),
+             misdirected);
+    if (found.size() == 0) tb_error("engine 0 sent no data packet of the second collective");
+  endtask
+
+  // Retransmission counting with replies between expiries. The successor of engine 0 takes
+  // nothing, and the testbench sends the replies in its name.
+  task retry_reply();
+    int unsigned offsets[] = '{3, 50, 90};
+    if (!need(2, "retry counting")) return;
+    foreach (offsets[i]) retry_silent(1, 100, 0, offsets[i], KindAck, 1);
+    retry_silent(1, 100, 0, 50, KindWait, 1);
+    retry_silent(2, 400, 1, 100, KindAck, 3);
+    retry_silent(2, 400, 1, 100, KindWait, 3);
+    env.reset_all();
+    retry_busy();
+  endtask
+
+  // One reply of the stream, either the given cycles after the first data packet or after the
+  // first retransmission, then silence. Each reply keeps the next expiry from counting, so the
+  // collective ends RETRY_LIMIT counted expiries after the first one not preceded by a reply.
+  task retry_silent(int unsigned limit, int unsigned period, bit after_expiry, int unsigned offset, kind_e kind,
+                    int unsigned expected_bursts);
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll coll;
+    kz_ar_tb_packet aborts[$];
+    kz_ar_tb_packet reply;
+    int unsigned bursts[$];
+    string times = "";
+    int unsigned first_data;
+    int unsigned anchor;
+    string name = $sformatf("%s %0d cycles after the %s, RETRY_LIMIT %0d", kind.name(), offset,
+                            after_expiry ? "first retransmission" : "first data packet", limit);
+    env.reset_all();
+    env.network.log.delete();
+    env.network.keep_log = 1;
+    env.network.dead[1] = 1;
+    env.memory[0].latency_mean = 2;
+    env.retx_time = period;
+    env.retry_limit = limit;
+    env.recv_timeout = 20'hFFFFF;
+    comm = env.make_comm(2, 1, 1, first_engines, $urandom_range(65535, 0));
+    env.program_member(comm, 0);
+    env.fw[0].set_enable(1);
+    coll = env.make_coll(comm, 256, TypeInt32, OpSum, name, 0, 0, 0);
+    coll.allowed[0] = cause_bit(CauseRetryLimit);
+    env.scoreboard.expect_record(0, coll);
+    coll.done[1] = 1;
+    coll.seen[1] = CauseRetryLimit;
+    env.post(coll, 0);
+    wait_first_data(0, coll.number, 5000, first_data);
+    anchor = first_data;
+    if (after_expiry) begin
+      int unsigned start = now();
+      do begin
+        env.wait_cycles(1);
+        retransmissions(0, coll.number, period, bursts);
+      end while (bursts.size() == 0 && now() - start < 4 * period);
+      if (bursts.size() == 0) tb_error($sformatf("%s: no retransmission", name));
+      else anchor = bursts[0];
+    end
+    if (anchor + offset > now()) env.wait_cycles(anchor + offset - now());
+
+    // An ack with count 0 and an empty bitmap has every field zero, like a wait
+    reply = kz_ar_tb_packet::control(kind, env.network.node_of[1], env.network.node_of[0], coll.number, 0);
+    env.network.schedule(0, reply, 0);
+    env.wait_coll(coll, 20 * period + 5000, name);
+
+    retransmissions(0, coll.number, period, bursts);
+    logged(0, KindAbort, coll.number, aborts);
+    foreach (bursts[i]) times = {times, $sformatf(" %0d", bursts[i])};
+    $display("%s: first data packet in cycle %0d, reply in %0d, retransmissions from cycles%s, abort in %0d", name,
+             first_data, reply.arrived_at, times, aborts.size() != 0 ? aborts[0].taken_at : 0);
+    if (bursts.size() != expected_bursts)
+      tb_error($sformatf("%s: %0d expiries sent packets again before the end, expected %0d", name, bursts.size(),
+                         expected_bursts));
+    if (aborts.size() == 0) tb_error($sformatf("%s: no abort sent", name));
+    else if (bursts.size() != 0 && (aborts[0].taken_at < bursts[$] + period / 2 ||
+                                    aborts[0].taken_at > bursts[$] + period + period / 2))
+      tb_error($sformatf("%s: abort in cycle %0d, not one period of %0d after the last retransmission in %0d", name,
+                         aborts[0].taken_at, period, bursts[$]));
+    env.network.dead[1] = 0;
+    env.network.keep_log = 0;
+    env.memory[0].latency_mean = 100;
+  endtask
+
+  // A live successor that answers every burst with a wait and acknowledges it much later: every
+  // expiry follows a wait, so the collective completes even with a RETRY_LIMIT of 1
+  task retry_busy();
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll coll;
+    env.retx_time = 200;
+    env.retry_limit = 1;
+    env.recv_timeout = 4096;
+    env.network.ack_to_wait = 1;
+    env.network.ack_hold = 250;
+    // Fast memory, so that the resend of each expiry leaves before the held ack arrives
+    for (int e = 0; e < 2; e++) env.memory[e].latency_mean = 4;
+    env.required.push_back(CntRetransmit);
+    env.required.push_back(CntWaitRecv);
+    comm = env.make_comm(2, 1, 1, first_engines, $urandom_range(65535, 0));
+    env.form(comm);
+    // Engine 1 runs ahead into phases whose early packets get no reply while engine 0 waits, so
+    // only engine 0 keeps the limit of 1
+    env.fw[1].write(RegRetryLimit, 8);
+    coll = env.make_coll(comm, 3000, TypeFp32, OpSum, "busy successor");
+    env.post_all(coll, 20);
+    env.wait_coll(coll, CollLimit);
+    env.network.ack_to_wait = -1;
+    for (int e = 0; e < 2; e++) env.memory[e].latency_mean = 100;
+  endtask
+
+  // The successor of engine 0 in a ring of three stops answering while engine 0 has a window in
+  // flight and the router takes beats at half rate, so that retransmission bursts overlap when
+  // RETRY_LIMIT ends the collective. The scoreboard checks that no data packet of it leaves after
+  // that expiry. Memory that answers slowly leaves reads of the stream outstanding at the failure.
+  task fail_no_send();
+    int unsigned mute_after[] = '{120, 200, 280};
+    int unsigned busy = 0;
+    if (!need(3, "sends after a failure")) return;
+    foreach (mute_after[i]) begin
+      fail_silent(10, 120, mute_after[i], busy);
+      fail_silent(150, 300, mute_after[i], busy);
+    end
+    if (busy == 0) tb_error("no failing expiry found engine 0 sending, so the test missed its purpose");
+  endtask
+
+  task fail_silent(int unsigned latency_min, int unsigned latency_max, int unsigned mute_after,
+                   inout int unsigned busy);
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll coll;
+    kz_ar_tb_packet found[$];
+    int unsigned first_data;
+    int unsigned expiry;
+    int unsigned near = 0;
+    env.reset_all();
+    env.retx_time = 200;
+    env.recv_timeout = 200;
+    env.retry_limit = 3;
+    for (int e = 0; e < 3; e++) begin
+      env.memory[e].latency_min = latency_min;
+      env.memory[e].latency_max = latency_max;
+    end
+    env.network.log.delete();
+    env.network.keep_log = 1;
+    env.network.ingress_ready_percent = 50;
+    comm = env.make_comm(3, 1, 1, first_engines, $urandom_range(65535, 0));
+    env.form(comm);
+    // Engine 2 must not find its silent predecessor by the probe limit before engine 0 fails
+    env.fw[2].write(RegRecvTimeout, 20'hFFFFF);
+    coll = env.make_coll(comm, 4000, TypeInt32, OpSum, "silent successor");
+    expect_failure(coll, 0, cause_bit(CauseRetryLimit));
+    expect_failure(coll, 1, AnyFailure);
+    expect_failure(coll, 2, cause_bit(CauseAbortPkt) | cause_bit(CauseProbeLimit));
+    env.post_all(coll);
+    wait_first_data(0, coll.number, 5000, first_data);
+    if (first_data + mute_after > now()) env.wait_cycles(first_data + mute_after - now());
+    env.network.mute[1] = 1;
+    $display("cycle %0d: engine 1 answers nothing from now on", now());
+    env.wait_coll(coll, CollLimit);
+
+    // The failure should find a burst still running
+    if (!env.scoreboard.failed_at[0].exists(coll.number)) begin
+      tb_error("engine 0 sent no abort for RETRY_LIMIT that the scoreboard could place");
+    end else begin
+      expiry = env.scoreboard.failed_at[0][coll.number];
+      logged(0, KindData, coll.number, found);
+      foreach (found[i]) if (found[i].shown_at + 60 >= expiry && found[i].shown_at <= expiry) near++;
+      foreach (env.network.log[i])
+        if (env.network.log[i].from == 0 && env.network.log[i].kind() inside {KindData, KindAbort} &&
+            env.network.log[i].shown_at + env.retx_time >= expiry)
+          $display("cycle %0d: engine 0 presented %s, taken in cycle %0d", env.network.log[i].shown_at,
+                   env.network.log[i].describe(), env.network.log[i].taken_at);
+      $display("engine 0 failed at the expiry near cycle %0d with %0d data packets in the 60 cycles before it", expiry,
+               near);
+      if (near != 0) busy++;
+    end
+    check_halted(comm, coll.number);
+    env.network.mute[1] = 0;
+    env.network.keep_log = 0;
+    env.network.ingress_ready_percent = 100;
+    for (int e = 0; e < 3; e++) env.memory[e].latency_max = 0;
+    recover(comm, coll.number + 1);
+  endtask
+
+  // Halt clear at engine 0 and an abort packet for a new number around it. Engine 1 is its
+  // neighbour and takes the relays without answering.
+  task relay_halt_clear();
+    if (!need(2, "relay at a halt clear")) return;
+    for (int full = 0; full < 2; full++) relay_sweep(full);
+    env.reset_all();
+    shape(2, 1, 1, 256, TypeInt32, OpSum);
+  endtask
+
+  // Outcome of each arrival: before the clear, in its cycle, or after it. Before the clear the
+  // abort is relayed unless four numbers are remembered, and the clear then empties the memory.
+  // In the clear's cycle it is relayed and remembered and does not halt. After it, it is relayed,
+  // remembered and halts. A second copy after the clear shows whether n + 1 is remembered, and
+  // with it three new numbers fill the memory.
+  task relay_sweep(bit full);
+    typedef enum int {Before, Same, After, Other} outcome_e;
+    int offsets[$];
+    outcome_e outcomes[$];
+    int unsigned same_count = 0;
+    int last = Before;
+    for (int delay = 0; delay <= 12; delay++) begin
+      int offset;
+      int unsigned relays;
+      bit halted;
+      int unsigned copy_relays;
+      int unsigned later_relays;
+      outcome_e outcome;
+      relay_case(full, delay, offset, relays, halted, copy_relays, later_relays);
+      if (later_relays != 3) outcome = Other;
+      else if (relays == (full ? 0 : 1) && !halted && copy_relays == 1) outcome = Before;
+      else if (relays == 1 && !halted && copy_relays == 0) outcome = Same;
+      else if (relays == 1 && halted && copy_relays == 0) outcome = After;
+      else outcome = Other;
+      $display("%s memory, abort taken %0d cycles from the clear: relayed %0d times, halted %0d, second copy relayed %0d times, %0d of 6 new numbers relayed: %s",
+               full ? "full" : "free", offset, relays, halted, copy_relays, later_relays, outcome.name());
+      if (outcome == Other)
+        tb_error($sformatf("%s memory, abort taken %0d cycles from the clear: relayed %0d times, halted %0d, second copy relayed %0d times, %0d of 6 new numbers relayed",
+                           full ? "full" : "free", offset, relays, halted, copy_relays, later_relays));
+      offsets.push_back(offset);
+      outcomes.push_back(outcome);
+    end
+
+    // Sorted by arrival, the outcomes run from before to after with exactly one in the clear's cycle
+    for (int i = 0; i < offsets.size(); i++)
+      for (int j = i + 1; j < offsets.size(); j++)
+        if (offsets[j] < offsets[i]) begin
+          int o = offsets[i];
+          outcome_e c = outcomes[i];
+          offsets[i] = offsets[j];
+          outcomes[i] = outcomes[j];
+          offsets[j] = o;
+          outcomes[j] = c;
+        end
+    foreach (outcomes[i]) begin
+      if (outcomes[i] == Other) continue;
+      if (int'(outcomes[i]) < last)
+        tb_error($sformatf("%s memory: abort taken %0d cycles from the clear counts as %s after a later class",
+                           full ? "full" : "free", offsets[i], outcomes[i].name()));
+      if (outcomes[i] == Same && (i == 0 || offsets[i-1] != offsets[i])) same_count++;
+      last = outcomes[i];
+    end
+    if (outcomes[0] != Before || outcomes[$] != After)
+      tb_error($sformatf("%s memory: the sweep from %0d to %0d cycles does not span the clear", full ? "full" : "free",
+                         offsets[0], offsets[$]));
+    if (same_count != 1)
+      tb_error($sformatf("%s memory: %0d arrivals behaved as in the clear's cycle, expected exactly one",
+                         full ? "full" : "free", same_count));
+  endtask
+
+  // Abort from engine 1 to engine 0, as engine 1 would send it for its own RETRY_LIMIT
+  function kz_ar_tb_packet abort_packet(int unsigned coll);
+    kz_ar_abort_fields_t fields = '0;
+    fields.cause = CauseRetryLimit;
+    fields.origin = env.network.node_of[1];
+    return kz_ar_tb_packet::control(KindAbort, env.network.node_of[1], env.network.node_of[0], coll, 0, fields);
+  endfunction
+
+  task send_abort(int unsigned coll);
+    env.network.schedule(0, abort_packet(coll), 0);
+  endtask
+
+  function int unsigned relays_of(int unsigned coll);
+    kz_ar_tb_packet found[$];
+    logged(0, KindAbort, coll, found);
+    return found.size();
+  endfunction
+
+  task relay_case(bit full, int unsigned delay, output int offset, output int unsigned relays, output bit halted,
+                  output int unsigned copy_relays, output int unsigned later_relays);
+    kz_ar_tb_comm comm;
+    kz_ar_tb_packet abort;
+    kz_ar_tb_firmware::status_t status;
+    int unsigned n;
+    int unsigned spacing = 60;
+    env.reset_all();
+    env.network.log.delete();
+    env.network.keep_log = 1;
+    env.network.dead[1] = 1;
+    // No completion is due, and a poll would hold the APB port when the clear should go
+    env.polling[0] = 0;
+    comm = env.make_comm(2, 1, 1, first_engines, $urandom_range(60000, 0));
+    env.program_member(comm, 0);
+    env.fw[0].set_enable(1);
+    n = comm.next_coll;
+
+    // Halted by an abort for the next collective, with three more numbers remembered when full
+    send_abort(n);
+    env.wait_cycles(spacing);
+    env.fw[0].read_status(status);
+    if (!status.halted) tb_error($sformatf("engine 0 not halted by an abort for its next collective %0d", n));
+    if (full)
+      for (int i = 0; i < 3; i++) begin
+        send_abort(n + 5 + i);
+        env.wait_cycles(spacing);
+      end
+    for (int i = 0; i < (full ? 4 : 1); i++)
+      if (relays_of(i == 0 ? n : n + 4 + i) != 1)
+        tb_error($sformatf("engine 0 relayed the abort for %0d %0d times before the clear", i == 0 ? n : n + 4 + i,
+                           relays_of(i == 0 ? n : n + 4 + i)));
+
+    // The clear's access comes about eight cycles after the start, the abort delay cycles after it
+    abort = abort_packet(n + 1);
+    fork
+      begin
+        env.wait_cycles(6);
+        env.fw[0].halt_clear();
+      end
+      env.network.schedule(0, abort, delay);
+    join
+    env.wait_cycles(spacing);
+    offset = int'(abort.arrived_at) - int'(env.apb[0].last_access);
+    relays = relays_of(n + 1);
+    env.fw[0].read_status(status);
+    halted = status.halted;
+
+    // A new number, a second copy for n + 1, then new numbers until four are remembered
+    later_relays = 0;
+    for (int i = 0; i < 7; i++) begin
+      send_abort(i == 1 ? n + 1 : n + 20 + i);
+      env.wait_cycles(spacing);
+      if (i != 1) later_relays += relays_of(n + 20 + i);
+    end
+    copy_relays = relays_of(n + 1) - relays;
+    env.polling[0] = 1;
+    env.network.dead[1] = 0;
+    env.network.keep_log = 0;
+  endtask
+
+  // Acks one cycle apart while the in-order count catches up, on rings of two to four; the
+  // scoreboard flags an ack that repeats the one before it
+  task ack_repeat();
+    if (!need(4, "ack repeat")) return;
+    env.ack_coalesce = 0;
+    for (int k = 2; k <= 4; k++) begin
+      kz_ar_tb_comm comm = env.make_comm(k, 1, 1, first_engines, $urandom_range(65535, 0));
+      env.form(comm);
+      for (int i = 0; i < 3; i++) begin
+        kz_ar_tb_coll coll = env.make_coll(comm, $urandom_range(4000, 1500), dtype_e'($urandom_range(2, 0)),
+                                           OpSum, "no ack coalescing");
+        env.post_all(coll, 100);
+        env.wait_coll(coll, CollLimit);
+      end
+    end
+    $display("%0d acks compared with the previous ack of their stream", env.scoreboard.ack_repeat_checks);
+  endtask
+
+  // Host packet of twelve beats with TLAST on the last one: the engine passes beat 9 without
+  // TLAST, so the router cuts the packet there, and the packet after it arrives whole
+  task host_ninth_beat();
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll coll;
+    kz_ar_tb_packet long_packet;
+    if (!need(2, "ninth beat")) return;
+    comm = env.make_comm(2, 1, 1);
+    env.form(comm);
+    coll = env.make_coll(comm, 2000, TypeFp32, OpSum, "host traffic");
+    env.post_all(coll, 20);
+    env.wait_cycles(200);
+    long_packet = env.host[0].make_packet(1, 12);
+    void'(env.host[0].make_packet(1, 2));
+    env.wait_coll(coll, CollLimit);
+    env.wait_quiet(20000);
+    if (env.network.cut_host[0] != 1) begin
+      tb_error($sformatf("%0d host packets of engine 0 reached the router with nine beats and no TLAST, expected 1",
+                         env.network.cut_host[0]));
+    end else begin
+      kz_ar_tb_packet cut = env.network.cut_packets[0];
+      foreach (cut.flits[f])
+        if (cut.flits[f] !== long_packet.flits[f])
+          tb_error($sformatf("beat %0d of the cut host packet is %032h, the host sent %032h", f + 1, cut.flits[f],
+                             long_packet.flits[f]));
+    end
+  endtask
+
+  // Reset of one engine of a pair with memory reads outstanding; the interface monitors check
+  // every ready and valid in each cycle of the reset
+  task reset_ready();
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll coll;
+    int victim;
+    int unsigned start;
+    if (!need(2, "ready in reset")) return;
+    env.retx_time = 512;
+    comm = env.make_comm(2, 1, 1);
+    env.form(comm);
+    victim = comm.member[1];
+    env.memory[victim].latency_mean = 300;
+    coll = env.make_coll(comm, 16000, TypeFp32, OpSum, "reset with reads outstanding");
+    foreach (comm.member[r])
+      expect_failure(coll, comm.member[r], cause_bit(CauseAbortPkt) | cause_bit(CauseRetryLimit) |
+                     cause_bit(CauseProbeLimit));
+    env.post_all(coll, 20);
+    env.wait_cycles(800);
+    start = now();
+    while ((env.memory[victim].reads_out < 4 || env.memory[victim].writes_out == 0) && now() - start < 20000)
+      env.wait_cycles(1);
+    $display("cycle %0d: engine %0d reset with %0d reads and %0d writes outstanding", now(), victim,
+             env.memory[victim].reads_out, env.memory[victim].writes_out);
+    if (env.memory[victim].reads_out == 0) tb_error("no read outstanding at the reset");
+    env.scoreboard.owed[victim].delete();
+    env.pins[victim].rst_n <= 1'b0;
+    env.wait_cycles(20);
+    env.pins[victim].rst_n <= 1'b1;
+    env.fw[victim].enabled = 0;
+    env.memory[victim].latency_mean = 100;
+    coll.done[victim] = 1;
+    coll.seen[victim] = CauseDisabled;
+    env.wait_coll(coll, CollLimit);
+    check_halted(comm, coll.number, victim);
+    recover(comm, coll.number + 1, victim);
   endtask
 endclass

@@ -40,19 +40,25 @@ module tb_ar;
 
     initial kz_ar_tb_pkg::node_vif[e] = node_if;
 
-    // Streams and the memory bus are quiet while an engine is in reset
+    // Streams, the memory bus and APB are quiet in every cycle of a reset
     int unsigned reset_cycles = 0;
     always @(posedge clk) begin
       reset_cycles <= node_if.rst_n === 1'b1 ? 0 : reset_cycles + 1;
-      if (reset_cycles > 0 && node_if.rst_n !== 1'b1) begin
+      if (node_if.rst_n === 1'b0) begin
         if (node_if.host_in_rsp.tready !== 1'b0 || node_if.rtr_out_rsp.tready !== 1'b0 ||
             node_if.host_out_req.tvalid !== 1'b0 || node_if.rtr_in_req.tvalid !== 1'b0)
           kz_ar_tb_pkg::tb_error($sformatf("engine %0d in reset: host TREADY %b TVALID %b, router TREADY %b TVALID %b",
                                            e, node_if.host_in_rsp.tready, node_if.host_out_req.tvalid,
                                            node_if.rtr_out_rsp.tready, node_if.rtr_in_req.tvalid));
         if (node_if.axi_req.aw_valid !== 1'b0 || node_if.axi_req.w_valid !== 1'b0 ||
-            node_if.axi_req.ar_valid !== 1'b0)
-          kz_ar_tb_pkg::tb_error($sformatf("engine %0d in reset: AXI valid", e));
+            node_if.axi_req.ar_valid !== 1'b0 || node_if.axi_req.r_ready !== 1'b0 ||
+            node_if.axi_req.b_ready !== 1'b0)
+          kz_ar_tb_pkg::tb_error($sformatf("engine %0d in reset: AWVALID %b WVALID %b ARVALID %b RREADY %b BREADY %b",
+                                           e, node_if.axi_req.aw_valid, node_if.axi_req.w_valid,
+                                           node_if.axi_req.ar_valid, node_if.axi_req.r_ready,
+                                           node_if.axi_req.b_ready));
+        if (node_if.apb_rsp.pready !== 1'b0)
+          kz_ar_tb_pkg::tb_error($sformatf("engine %0d in reset: PREADY %b", e, node_if.apb_rsp.pready));
       end
     end
 
