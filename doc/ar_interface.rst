@@ -511,6 +511,12 @@ the FIFO has room), records the first error for firmware (collective number,
 phase, step, peer, origin, cause and the cause an abort packet carried) and
 halts. A halted engine refuses doorbells until firmware clears the halt.
 
+The transmitter starts no data packet of a failed collective from the cycle of
+the error on. A packet whose head has already entered its output stage (three
+flits) still goes out whole, because a packet once started is never taken back,
+so one such packet can reach the router after the expiry that ended the
+collective. It always goes before the engine's first abort packet.
+
 An engine that ends collective c with its own error (any cause but an abort
 packet) sends an abort packet (c, cause, origin = itself) to each distinct ring
 neighbour (``CNT_ABORT_SENT``). Every engine relays the first abort packet it
