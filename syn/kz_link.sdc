@@ -4,19 +4,23 @@ set clock_period 1876
 set apb_input_max 400
 set apb_input_min 40
 set apb_output_max 400
-set apb_output_min -20
+set apb_output_min -40
 
 # Router-side ports get the budgets of the router's network ports, 400 ps on
 # each side of the register-to-register crossing, so that the constraints of the
-# two blocks meet. The PHY's parallel interface is registered on its side too and
-# the PHY is placed beside the link layer, so its ports get 150 ps, a clock to
-# output and a short wire.
+# two blocks meet. The router's credits are the exception: they leave through its
+# lanes' grant logic and cross at 1300 ps, as kz_router.sdc states. The PHY's
+# parallel interface is registered on its side too and the PHY is placed beside
+# the link layer, so its ports get 150 ps, a clock to output and a short wire.
+# Every output is held to change no sooner than 40 ps after the edge, the minimum
+# delay that every input of the three blocks assumes.
 set router_input_max 400
 set router_output_max 400
+set router_credit_at 1300
 set phy_input_max 150
 set phy_output_max 150
 set register_input_min 40
-set register_output_min -20
+set register_output_min -40
 
 # Clock
 create_clock -name clk -period $clock_period [get_ports clk_i]
@@ -50,8 +54,11 @@ set_input_delay -min $register_input_min -clock clk [concat $router_inputs $phy_
 set_output_delay -max $router_output_max -clock clk $router_outputs
 set_output_delay -max $phy_output_max -clock clk $phy_outputs
 set_output_delay -min $register_output_min -clock clk [concat $router_outputs $phy_outputs]
+set_input_delay -max $router_credit_at -clock clk [get_ports router_credit_i*]
 
-# Management, with the router's budgets
+# Management, with the router's budgets. The only combinational path from an
+# input to an output is the APB read, apb_req_i to apb_rsp_o (13 cells in
+# synthesis), and the bridge outside the project registers both directions.
 set_input_delay -max $apb_input_max -clock clk $apb_inputs
 set_input_delay -min $apb_input_min -clock clk $apb_inputs
 set_output_delay -max $apb_output_max -clock clk $apb_outputs

@@ -3,8 +3,22 @@
 set reset_max 400
 set reset_min 40
 
-# rst_ni comes from the same reset source as the router's, so it gets the router's
-# budgets and is checked for recovery and removal once placement has buffered it
+# rst_ni comes from the link layer's own reset source, since one end of a link may
+# be reset alone. It is asserted and released 40 to 400 ps after a clock edge, and
+# its release is checked for recovery and removal once placement has buffered it.
 set_input_delay -max $reset_max -clock clk [get_ports rst_ni]
 set_input_delay -min $reset_min -clock clk [get_ports rst_ni]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [get_ports rst_ni]
+
+# Assertion. The flops cleared by rst_ni change the outputs within the cycle, and
+# the router and the PHY capture them at the next edge, so these paths are timed
+# against the output budgets. The timer leaves clear-to-output arcs out unless
+# told, and the setting is not kept in the written constraints, so each later step
+# that times the design sets it again.
+set ::sta_preset_clear_arcs_enabled 1
+
+# Paths from rst_ni through a cleared flop into our own registers and buffers are
+# captured while the block is in reset, where a register with a reset is held
+# cleared and every other one holds a value that nothing reads before it is
+# written again, so they are not timed
+set_false_path -from [get_ports rst_ni] -through [all_registers -output_pins] -to [all_registers -data_pins]

@@ -4,7 +4,12 @@ set clock_period 1876
 set input_max 400
 set input_min 40
 set output_max 400
-set output_min -20
+set output_min -40
+
+# A port between two registers gets 400 ps on each side. Every output is held to
+# change no sooner than 40 ps after the edge, the minimum delay that every input
+# of the three blocks assumes. We raise the outputs' guarantee rather than lower
+# the inputs' minimum, because the router's hold margin at the fast corner is thin.
 
 # Clock
 create_clock -name clk -period $clock_period [get_ports clk_i]
@@ -35,6 +40,49 @@ set_output_delay -max $output_max -clock clk $data_outputs
 set_output_delay -min $output_min -clock clk $data_outputs
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 $data_outputs
+
+# Combinational paths from an input to an output, with their depth in synthesis:
+#   ingress_req_i TUSER to ingress_rsp_o TREADY, the throttle check (3 cells)
+#   net_link_up_i to apb_rsp_o PRDATA, the link status register (3 cells)
+#   apb_req_i to apb_rsp_o, the read decode and PREADY (13 cells)
+# The APB bridge is outside the project and registers both directions, so the
+# APB paths keep 400 ps on each side. The link layer drives link_up_o from a
+# register, so net_link_up_i keeps the register budget too.
+
+# The local port meets the all-reduce engine through logic on both sides, so each
+# signal crosses at an agreed time after the edge instead of 400 ps. The engine's
+# source choice drives the ingress request, our throttle check turns TUSER into
+# TREADY, and the engine takes TREADY back into its queues: 1100 ps for the engine,
+# 200 ps for us, 576 ps for the engine again. TDATA leaves the source choice later
+# and crosses at 1500 ps, which leaves us plenty to store it. On egress our lane
+# pick and reinjection compare drive the request, the engine's classification turns
+# TUSER and the collective bit of TDATA into TREADY, and we take TREADY back:
+# 1000 ps for us, 280 ps for the engine, 596 ps for us again. kz_ar.sdc carries the
+# same times.
+set ingress_control_at 1100
+set ingress_data_at 1500
+set ingress_ready_at 1300
+set egress_at 1000
+set egress_ready_at 1280
+
+# Ingress bits: 131 TVALID, 130 to 3 TDATA, 2 TLAST, 1 and 0 TUSER
+set ingress_control [get_ports {ingress_req_i[131] ingress_req_i[2] ingress_req_i[1] ingress_req_i[0]}]
+set ingress_data_names {}
+for {set bit 3} {$bit <= 130} {incr bit} {
+  lappend ingress_data_names "ingress_req_i\[$bit\]"
+}
+set ingress_data [get_ports $ingress_data_names]
+
+set_input_delay -max $ingress_control_at -clock clk $ingress_control
+set_input_delay -max $ingress_data_at -clock clk $ingress_data
+set_output_delay -max [expr {$clock_period - $ingress_ready_at}] -clock clk [get_ports ingress_rsp_o*]
+set_output_delay -max [expr {$clock_period - $egress_at}] -clock clk [get_ports egress_req_o*]
+set_input_delay -max $egress_ready_at -clock clk [get_ports egress_rsp_i*]
+
+# Credits to the link layer leave through the lanes' grant logic, so they cross at
+# 1300 ps, which kz_link.sdc assumes
+set credit_at 1300
+set_output_delay -max [expr {$clock_period - $credit_at}] -clock clk [get_ports net_credit_o*]
 
 # rst_ni is left untimed before placement, because until layout builds its tree
 # the reset net is one unbuffered wire to every flop and any delay on it is fiction.

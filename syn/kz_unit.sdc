@@ -4,7 +4,7 @@ set clock_period 1876
 set input_max 375
 set input_min 40
 set output_max 375
-set output_min -20
+set output_min -40
 
 # Clock, virtual for a unit without one
 if {[llength [get_ports -quiet clk_i]] > 0} {

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Layout summary of the router or the link layer: slack at both corners, routing, DRC, cells and area."""
+"""Layout summary of the router or the link layer: slack at both corners, boundary slacks, routing, DRC, cells and area."""
 
 import argparse
 import re
@@ -9,6 +9,18 @@ from pathlib import Path
 PLATFORM = "asap7"
 DESIGNS = ("kz_router", "kz_link")
 CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+
+# Kinds of boundary path in the order of the report, with their names in it. A block may
+# have no path from an input to an output, but every block has the other three kinds, and
+# reset-to-output paths are missing only if the clear-to-output arcs were left out.
+BOUNDARY = (
+    ("input-register", "input to register"),
+    ("register-output", "register to output"),
+    ("input-output", "input to output"),
+    ("reset-output", "reset to output"),
+)
+OPTIONAL_BOUNDARY = ("input-output",)
 
 
 class ReportError(Exception):
@@ -21,15 +33,24 @@ def read(path):
     return path.read_text(errors="replace").splitlines()
 
 
-# Slack of each corner and the unrouted nets, written by the final report hook
+# Slack of each corner, boundary slacks and the unrouted nets, written by the final report hook
 def read_signoff(path):
     slack = {}
+    boundary = {}
     figures = {}
+    kinds = "|".join(kind for kind, _ in BOUNDARY)
     for number, line in enumerate(read(path), 1):
         match = re.fullmatch(r"slack (\w+) (setup|hold) worst (-?[\d.]+) total (-?[\d.]+)", line)
         if match:
             corner, check, worst, total = match.groups()
             slack[corner, check] = (float(worst), float(total))
+            continue
+        match = re.fullmatch(rf"boundary (\w+) (setup|hold) ({kinds}) (-?[\d.]+|none)", line)
+        if match:
+            corner, check, kind, worst = match.groups()
+            if worst == "none" and kind not in OPTIONAL_BOUNDARY:
+                raise ReportError(f"{path}:{number}: no {kind} path: {line}")
+            boundary[corner, check, kind] = None if worst == "none" else float(worst)
             continue
         match = re.fullmatch(r"(unrouted|routed) (\d+)", line)
         if match:
@@ -37,15 +58,18 @@ def read_signoff(path):
             continue
         raise ReportError(f"{path}:{number}: cannot read: {line}")
     for corner in CORNERS:
-        for check in ("setup", "hold"):
+        for check in CHECKS:
             if (corner, check) not in slack:
                 raise ReportError(f"{path}: no {check} slack at {corner}")
+            for kind, _ in BOUNDARY:
+                if (corner, check, kind) not in boundary:
+                    raise ReportError(f"{path}: no {kind} {check} slack at {corner}")
     for key in ("unrouted", "routed"):
         if key not in figures:
             raise ReportError(f"{path}: no line '{key}'")
     if (figures["unrouted"] == 0) != (figures["routed"] == 1):
         raise ReportError(f"{path}: {figures['unrouted']} unrouted nets, but routed is {figures['routed']}")
-    return slack, figures["unrouted"]
+    return slack, boundary, figures["unrouted"]
 
 
 # Cell table and design area of the final report
@@ -125,7 +149,7 @@ def main():
     reports = args.flow / "reports" / tail
     logs = args.flow / "logs" / tail
     try:
-        slack, unrouted = read_signoff(reports / "6_signoff.rpt")
+        slack, boundary, unrouted = read_signoff(reports / "6_signoff.rpt")
         cells, (area, utilization) = read_final_log(logs / "6_report.log")
         drc = read_drc(logs / "5_2_route.log", reports / "5_route_drc.rpt")
         run = read_time(args.time) if args.time else None
@@ -135,9 +159,15 @@ def main():
 
     checks = []
     for corner in CORNERS:
-        for check in ("setup", "hold"):
+        for check in CHECKS:
             worst, total = slack[corner, check]
             checks.append((f"{check} slack {corner} (ps), worst / total", f"{worst:.2f} / {total:.2f}", worst >= 0))
+    for kind, name in BOUNDARY:
+        for check in CHECKS:
+            values = [boundary[corner, check, kind] for corner in CORNERS]
+            text = " / ".join("none" if value is None else f"{value:.2f}" for value in values)
+            passed = all(value is None or value >= 0 for value in values)
+            checks.append((f"{name} {check} (ps), {' / '.join(CORNERS)}", text, passed))
     checks.append(("unrouted nets", str(unrouted), unrouted == 0))
     checks.append(("router DRC violations", str(drc), drc == 0))
 
