@@ -941,14 +941,21 @@ Egress
 ``kz_local_egress`` keeps a flit buffer for the adaptive and the escape lane (16
 and 10 deep) and a second FIFO with one entry per buffered packet, which records
 whether any of its flits was poisoned. A lane with a complete packet is ready. A
-round-robin pick between the ready lanes chooses the next packet when the stream
-is idle or when the current tail is taken, so packets follow each other without
-a gap. The packet then streams whole. TUSER carries ``first`` on the head, and
+round-robin pick between the ready lanes chooses the next packet when no packet
+is being sent or when the current tail is taken into the output register or
+dropped, so packets follow each other without a gap. The packet then streams whole. TUSER carries ``first`` on the head, and
 ``reinject`` (destination not this node) and the cause from the header on every
 beat. ``control`` is always 0. A poisoned packet is popped one flit per cycle
-without TVALID, and ``poison_drop`` pulses as its tail goes. The lanes return
-credits to port 0 like input lanes, starting with their free slots when the
-router is enabled. Elaboration stops when an egress lane is shallower than a
+without TVALID, and ``poison_drop`` pulses as its tail goes. The stream leaves
+through an output register, so every bit of ``egress_req_o`` comes straight from
+a flop. The register loads the next beat when it is empty or when its beat is
+taken, which keeps one beat per cycle while TREADY is high and adds one cycle of
+egress latency. TUSER ``reinject`` and ``cause`` are loaded with the head and
+held for the rest of the packet. A lane returns a credit when one of its flits
+leaves egress, that is when its beat is taken from the output register or when
+it is dropped as poisoned, so a lane never holds more than its depth, the beat
+in the register included. The credits start with the free slots when the router
+is enabled. Elaboration stops when an egress lane is shallower than a
 whole packet.
 
 Each lane also tracks whether its last packet is open. In the first cycle in

@@ -53,15 +53,14 @@ set_load 2.0 $data_outputs
 # drives the ingress request, the router's throttle check turns TUSER into TREADY,
 # and we take TREADY back into the queues: 1100 ps for us, 200 ps for the router,
 # 576 ps for us again. TDATA leaves the source choice later and crosses at 1500 ps,
-# because the router only stores it. On egress the router's lane pick drives the
-# request, our classification turns TUSER and the collective bit of TDATA into
-# TREADY, and the router takes TREADY back: 1000 ps for the router, 280 ps for us,
-# 596 ps for the router again. kz_router.sdc carries the same times.
+# because the router only stores it. On egress the router drives the request from
+# its output register, our classification turns TUSER and the collective bit of
+# TDATA into TREADY by 1100 ps, and the router takes TREADY back with the rest of
+# the cycle. kz_router.sdc carries the same times.
 set ingress_control_at 1100
 set ingress_data_at 1500
 set ingress_ready_at 1300
-set egress_at 1000
-set egress_ready_at 1280
+set egress_ready_at 1100
 
 # Ingress bits: 131 TVALID, 130 to 3 TDATA, 2 TLAST, 1 and 0 TUSER
 set ingress_control [get_ports {rtr_in_req_o[131] rtr_in_req_o[2] rtr_in_req_o[1] rtr_in_req_o[0]}]
@@ -74,7 +73,6 @@ set ingress_data [get_ports $ingress_data_names]
 set_output_delay -max [expr {$clock_period - $ingress_control_at}] -clock clk $ingress_control
 set_output_delay -max [expr {$clock_period - $ingress_data_at}] -clock clk $ingress_data
 set_input_delay -max $ingress_ready_at -clock clk [get_ports rtr_in_rsp_i*]
-set_input_delay -max $egress_at -clock clk [get_ports rtr_out_req_i*]
 set_output_delay -max [expr {$clock_period - $egress_ready_at}] -clock clk [get_ports rtr_out_rsp_o*]
 
 # rst_ni is left untimed before placement, because until layout builds its tree

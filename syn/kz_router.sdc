@@ -54,16 +54,14 @@ set_load 2.0 $data_outputs
 # source choice drives the ingress request, our throttle check turns TUSER into
 # TREADY, and the engine takes TREADY back into its queues: 1100 ps for the engine,
 # 200 ps for us, 576 ps for the engine again. TDATA leaves the source choice later
-# and crosses at 1500 ps, which leaves us plenty to store it. On egress our lane
-# pick and reinjection compare drive the request, the engine's classification turns
-# TUSER and the collective bit of TDATA into TREADY, and we take TREADY back:
-# 1000 ps for us, 280 ps for the engine, 596 ps for us again. kz_ar.sdc carries the
-# same times.
+# and crosses at 1500 ps, which leaves us plenty to store it. On egress we drive the
+# request from the output register, the engine's classification turns TUSER and
+# the collective bit of TDATA into TREADY by 1100 ps, and we take TREADY back with
+# the rest of the cycle. kz_ar.sdc carries the same times.
 set ingress_control_at 1100
 set ingress_data_at 1500
 set ingress_ready_at 1300
-set egress_at 1000
-set egress_ready_at 1280
+set egress_ready_at 1100
 
 # Ingress bits: 131 TVALID, 130 to 3 TDATA, 2 TLAST, 1 and 0 TUSER
 set ingress_control [get_ports {ingress_req_i[131] ingress_req_i[2] ingress_req_i[1] ingress_req_i[0]}]
@@ -76,7 +74,6 @@ set ingress_data [get_ports $ingress_data_names]
 set_input_delay -max $ingress_control_at -clock clk $ingress_control
 set_input_delay -max $ingress_data_at -clock clk $ingress_data
 set_output_delay -max [expr {$clock_period - $ingress_ready_at}] -clock clk [get_ports ingress_rsp_o*]
-set_output_delay -max [expr {$clock_period - $egress_at}] -clock clk [get_ports egress_req_o*]
 set_input_delay -max $egress_ready_at -clock clk [get_ports egress_rsp_i*]
 
 # Credits to the link layer leave through the lanes' grant logic, so they cross at

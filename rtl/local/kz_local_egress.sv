@@ -2,12 +2,14 @@
 //
 // Flits from the local output port are buffered per lane, and a packet is
 // counted as ready once its tail is in the buffer. A round-robin pick among the
-// lanes with a ready packet chooses the next packet, which then streams whole on
-// AXI4-Stream. A packet that carried poison on any flit is popped one flit per
-// cycle without TVALID and counted, and a packet cut when port 0 stops is closed
-// as such a packet. Each lane returns credits like an input port, starting with
-// its free slots when the router is enabled. Only the adaptive and escape lanes
-// are built, because control-lane flits go to the mailbox.
+// lanes with a ready packet chooses the next packet, which then streams whole
+// through an output register onto AXI4-Stream, so every output bit leaves a flop.
+// A packet that carried poison on any flit is popped one flit per cycle without
+// entering the register and counted, and a packet cut when port 0 stops is closed
+// as such a packet. Each lane returns a credit when one of its flits leaves
+// egress, starting with its free slots when the router is enabled. Only the
+// adaptive and escape lanes are built, because control-lane flits go to the
+// mailbox.
 module kz_local_egress
   import kz_pkg::*;
 #(
@@ -42,41 +44,52 @@ module kz_local_egress
     return (lane == int'(LaneEscape)) ? Cfg.EgressEscapeDepth : Cfg.EgressAdaptiveDepth;
   endfunction
 
-  logic                        enable;
-  logic                        enable_q;
-  logic                        enable_rise;
+  logic                         enable;
+  logic                         enable_q;
+  logic                         enable_rise;
 
   // Per lane buffers
   // verilator lint_off UNUSEDSIGNAL
   // The control lane has no buffer to pop
-  logic         [NumLanes-1:0] pop;
+  logic         [ NumLanes-1:0] pop;
+  logic         [ NumLanes-1:0] dropped;
+  logic         [ NumLanes-1:0] delivered;
   // verilator lint_on UNUSEDSIGNAL
-  egress_flit_t [NumLanes-1:0] front;
-  logic         [NumLanes-1:0] front_poisoned;
-  logic         [NumLanes-1:0] ready;
-  logic         [NumLanes-1:0] credit;
+  egress_flit_t [ NumLanes-1:0] front;
+  logic         [ NumLanes-1:0] front_poisoned;
+  logic         [ NumLanes-1:0] ready;
+  logic         [ NumLanes-1:0] credit;
 
   // Packet being sent
-  logic         [NumLanes-1:0] lane_q;
-  egress_flit_t                current;
-  logic                        current_poisoned;
-  logic                        active;
-  logic                        send;
-  logic                        take;
-  logic                        tail_taken;
-  logic                        pick;
-  logic         [NumLanes-1:0] pick_req;
-  logic         [NumLanes-1:0] pick_gnt;
+  logic         [ NumLanes-1:0] lane_q;
+  egress_flit_t                 current;
+  logic                         current_poisoned;
+  logic                         active;
+  logic                         send;
+  logic                         take;
+  logic                         tail_taken;
+  logic                         pick;
+  logic         [ NumLanes-1:0] pick_req;
+  logic         [ NumLanes-1:0] pick_gnt;
 
   // User bits held for the body beats
   // verilator lint_off UNUSEDSIGNAL
   // Only the destination and the cause are read from the header
-  kz_header_t                  header;
+  kz_header_t                   header;
   // verilator lint_on UNUSEDSIGNAL
-  logic                        reinject;
-  logic                        reinject_q;
-  eject_cause_e                cause_q;
-  logic                        poison_drop_q;
+  logic                         reinject;
+  logic                         poison_drop_q;
+
+  // Output register
+  logic                         load;
+  logic                         out_valid_q;
+  logic                         out_taken;
+  logic         [ NumLanes-1:0] out_lane_q;
+  logic         [DataWidth-1:0] out_data_q;
+  logic                         out_last_q;
+  logic                         out_first_q;
+  logic                         out_reinject_q;
+  eject_cause_e                 out_cause_q;
 
   assign enable      = node_cfg_i.enable;
   assign enable_rise = enable && !enable_q;
@@ -122,6 +135,7 @@ module kz_local_egress
       logic                              packets_empty;
       logic         [LaneCountWidth-1:0] pending_q;
       logic         [LaneCountWidth-1:0] free_next;
+      logic         [LaneCountWidth-1:0] freed;
 
       assign push            = flit_i.valid && (flit_i.lane == lane_e'(l));
       assign wdata.head      = flit_i.head;
@@ -160,7 +174,7 @@ module kz_local_egress
           if (pop[l]) begin
             read_ptr_q <= read_next;
           end
-          flit_count <= flit_count + LaneCountWidth'(push) - LaneCountWidth'(pop[l]);
+          flit_count <= flit_count + LaneCountWidth'(push) - freed;
         end
       end
 
@@ -200,8 +214,9 @@ module kz_local_egress
       assign ready[l]  = (tail_taken && lane_q[l]) ? (int'(packet_count) > 1) : !packets_empty;
 
       // Pending credits, loaded with the free slots when the router is enabled. Port 0 sends
-      // nothing in that cycle, so only a pop changes the fill.
-      assign free_next = LaneCountWidth'(Depth) - flit_count + LaneCountWidth'(pop[l]);
+      // nothing in that cycle, so only a freed slot changes the fill.
+      assign freed     = LaneCountWidth'(dropped[l]) + LaneCountWidth'(delivered[l]);
+      assign free_next = LaneCountWidth'(Depth) - flit_count + freed;
       assign credit[l] = enable && (pending_q != '0);
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -212,7 +227,7 @@ module kz_local_egress
         end else if (enable_rise) begin
           pending_q <= free_next;
         end else begin
-          pending_q <= pending_q + LaneCountWidth'(pop[l]) - LaneCountWidth'(credit[l]);
+          pending_q <= pending_q + freed - LaneCountWidth'(credit[l]);
         end
       end
     end
@@ -232,7 +247,8 @@ module kz_local_egress
 
   assign active     = lane_q != '0;
   assign send       = active && !current_poisoned;
-  assign take       = active && (current_poisoned || rsp_i.tready);
+  assign load       = !out_valid_q || rsp_i.tready;
+  assign take       = active && (current_poisoned || load);
   assign tail_taken = take && current.tail;
   assign pop        = take ? lane_q : '0;
 
@@ -263,28 +279,57 @@ module kz_local_egress
     end
   end
 
-  // User bits, taken from the head and held for the rest of the packet
+  // User bits, taken from the head
   assign header   = header_of(current.data);
   assign reinject = header.dest != node_cfg_i.self;
 
+  // Output register, loaded when empty or taken. A body beat always follows its own
+  // head in the register, because a packet streams whole, so reinject and cause are
+  // loaded on the head only. The user bits are reset even though they are data,
+  // because the all-reduce engine decodes first while TVALID is low.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reinject_q <= 1'b0;
-      cause_q    <= EjectNone;
-    end else if (send && rsp_i.tready && current.head) begin
-      reinject_q <= reinject;
-      cause_q    <= header.eject_cause;
+      out_valid_q    <= 1'b0;
+      out_lane_q     <= '0;
+      out_first_q    <= 1'b0;
+      out_reinject_q <= 1'b0;
+      out_cause_q    <= EjectNone;
+    end else if (load) begin
+      out_valid_q <= send;
+      if (send) begin
+        out_lane_q  <= lane_q;
+        out_first_q <= current.head;
+      end
+      if (send && current.head) begin
+        out_reinject_q <= reinject;
+        out_cause_q    <= header.eject_cause;
+      end
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (load && send) begin
+      out_data_q <= current.data;
+      out_last_q <= current.tail;
+    end
+  end
+
+  // A slot is freed when its flit leaves egress, not when it moves into the output
+  // register. The lane then never holds more flits than its depth, which is what
+  // port 0's output counts. A lane can free two slots in one cycle, a delivered beat
+  // and a dropped flit of its next packet.
+  assign out_taken = out_valid_q && rsp_i.tready;
+  assign dropped   = current_poisoned ? pop : '0;
+  assign delivered = out_taken ? out_lane_q : '0;
+
   always_comb begin
     req_o                = '0;
-    req_o.tvalid         = send;
-    req_o.tdata          = current.data;
-    req_o.tlast          = current.tail;
-    req_o.tuser.first    = current.head;
-    req_o.tuser.reinject = current.head ? reinject : reinject_q;
-    req_o.tuser.cause    = current.head ? header.eject_cause : cause_q;
+    req_o.tvalid         = out_valid_q;
+    req_o.tdata          = out_data_q;
+    req_o.tlast          = out_last_q;
+    req_o.tuser.first    = out_first_q;
+    req_o.tuser.reinject = out_reinject_q;
+    req_o.tuser.cause    = out_cause_q;
     req_o.tuser.control  = 1'b0;
   end
 
@@ -330,6 +375,12 @@ module kz_local_egress
     $onehot0(lane_q));
   a_first_outside_packet : assert property (@(posedge clk_i) disable iff (!rst_ni)
     req_o.tvalid |-> req_o.tuser.first == !check_axis_open_q);
+  a_next_beat_buffered : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_o.tvalid && !req_o.tlast |-> send && !current.head);
+  a_out_lane_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_o.tvalid |-> $onehot(out_lane_q));
+  a_held_beat_not_popped : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_o.tvalid && !rsp_i.tready |-> pop == '0 || current_poisoned);
 
   a_no_control_flit : assert property (@(posedge clk_i) disable iff (!rst_ni)
     flit_i.valid |-> flit_i.lane != LaneControl);
