@@ -515,17 +515,17 @@ Synthesis
    * - Figure
      - Value
    * - worst setup slack, ideal clocks
-     - +34.1 ps
+     - +31.7 ps
    * - total negative slack
      - 0 ps
    * - cells
-     - 14,232
+     - 14,304
    * - registers
      - 2,419
    * - macros
      - 6
    * - area
-     - 2,627 um2
+     - 2,633 um2
 
 .. list-table::
    :header-rows: 1
@@ -546,8 +546,10 @@ Synthesis
    * - ``u_regs``
      - 833
 
-The worst path is in the transmitter, from ``tx_next_q`` through the pick into
-``pick_q``, 23 cells deep. The same report gives a layout estimate, with wires
-from a rough placement, the clock tree and port buffers, of 12 ps slack. The routed layout of ``make pnr-link``, timed
-after extraction, has +349.3 ps at the slow corner, on a path from the
-controller's ``own_lanes_q`` into the receiver's ``nak_req_q``.
+The worst path runs from the transmit lanes' ``phase_q`` through the
+transmitter's pick into ``pick_q``, 21 cells deep. The same report gives a
+layout estimate, with wires from a rough placement, the clock tree and port
+buffers, of 2 ps slack. The routed layout of ``make pnr-link``, timed after
+extraction, has +291.7 ps at the slow corner, on the path from
+``router_credit_i``, which arrives 1,300 ps after the edge, into the
+transmitter's ``credit_q``. The worst register-to-register path has +301.6 ps.
