@@ -1180,10 +1180,12 @@ Coinciding events
      - the ack is applied first, nothing below it is replayed, the NAK still
        counts in ``NAK_RECEIVED``
    * - A timer replay and a NAK mark the same flit
-     - one replay when the NAK arrives before the timer's replay is sent,
-       counted in ``REPLAY_TIMER`` at the expiry and in ``REPLAY_NAK`` when
-       sent. A NAK that arrives after the timer's replay has gone out marks the
-       flit again, and it is sent a second time, counted in ``REPLAY_NAK``.
+     - one replay when the NAK reaches the transmitter no later than the
+       cycle in which the timer's replay is loaded into the flit register (five
+       cycles before its first chunk is on the lanes at x4), counted in
+       ``REPLAY_TIMER`` at the expiry and in ``REPLAY_NAK`` when sent. A NAK
+       that arrives after that load marks the flit again, and it is sent a
+       second time, counted in ``REPLAY_NAK``.
        ``REPLAY_TIMER`` counts expiries, so an expiry whose flit is freed
        before it is sent counts without a replay
    * - A retrain during a replay

@@ -361,23 +361,29 @@ in the team simulator, and from synthesis and layout on ASAP7.
 | Lane death under traffic | `link_up` high, nothing lost, resume within TestTime + 128 = 192 cycles | nothing lost, `link_up` high, traffic at x2 111 cycles after the death | `make perf-link` (`lane_death`) |
 | Cable death | `link_up` low at both ends within 64 cycles, skew at most 8 | 5 cycles at each end, skew 0 | `make perf-link` (`cable_death`) |
 | Both ends enabled to `link_up` | within TestTime + 128 = 192 cycles, skew at most 8 | 91 to 95 cycles, skew 0 | `make perf-link` (`enable`) |
-| Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack | +58.5 ps (transmitter, tx_ack into the replay timer's bookkeeping); 14,259 cells, 2,416 registers, 6 register-file macros, 2,631 um2 | `make synth-link` |
+| Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack | +31.7 ps (transmit lanes' phase into the transmitter's pick); 14,304 cells, 2,419 registers, 6 register-file macros, 2,633 um2 | `make synth-link` |
 | Formal proofs of the link layer | proved, or bounded with the depth stated | 5 jobs pass: 3 proofs (credit counts of the transmitter, credit pulses of the receiver, CRC Hamming distance of at least 4) and 2 bounded checks (transmitter replay and window bound to 20 cycles, receiver order to 20) | `make formal` |
 | Line and branch coverage of `rtl/linklayer` | at least 90% each | lines 99.0% (936 of 945), branches 98.1% (359 of 366), over the 65 link tests and the unit testbenches `unit_ll_crc` and `unit_ll_rx` in Verilator, with the exclusions of `dv/cov/exclusions.txt`; `kz_ll_ctrl.sv` alone has 94.2% of its branches (114 of 121) | `make coverage` (`coverage_link`) |
 | Cover points of the link test plan | each hit or listed with a reason | 74 of 75 bins hit, the other listed in `dv/cov/points/link_known.txt` (cannot occur) | `make coverage` (`coverage_link`) |
-| Layout, ASAP7, 533 MHz (1.876 ns), flat, after extraction | no negative setup or hold slack at the slow (WC) and fast (BC) corners, every net routed, no router DRC violation | setup +369.0 ps (WC) and +745.9 ps (BC), hold +38.1 ps (WC) and +19.5 ps (BC), no failing endpoint, 0 unrouted nets, 0 DRC violations | `make pnr-link` |
-| Layout size | | 18,777 cells without fill and tap cells (2,416 registers, 6 register-file macros), 3,148 um2, 46% utilization, layout 190 s on three cores on a shared machine | `make pnr-link` |
+| Layout, ASAP7, 533 MHz (1.876 ns), flat, after extraction | no negative setup or hold slack at the slow (WC) and fast (BC) corners, every net routed, no router DRC violation | setup +291.7 ps (WC) and +457.0 ps (BC), hold +41.9 ps (WC) and +19.5 ps (BC), no failing endpoint, 0 unrouted nets, 0 DRC violations | `make pnr-link` |
+| Boundary paths of the layout, worst slack at WC / BC | no negative slack | input to register: setup +291.7 / +457.0 ps, hold +49.0 / +19.5 ps; register to output: setup +893.7 / +1,180.6 ps, hold +208.2 / +96.7 ps; input to output (APB read): setup +362.3 / +726.6 ps, hold +84.7 / +39.6 ps; reset to output: setup +321.4 / +705.6 ps, hold +352.0 / +171.9 ps | `make pnr-link` |
+| Layout size | | 18,577 cells without fill and tap cells (2,419 registers, 6 register-file macros), 3,125 um2, 45% utilization, layout 128 s on four cores | `make pnr-link` |
 | Equivalence of the routed netlist to the RTL, buffer macros compared at their pins | proved, exit 0 | equivalent (exit 0), 6 macros compared at their pins, no unknown value taken as a don't-care | `make pnr-link` |
-| Gate-level tests of the synthesized netlist | one link test with end A as the netlist, every control output known from the first clock in reset | `gate_link` (`link_smoke`, 1,592 flits A to B and 1,633 B to A, nothing lost) and `gate_reset` pass; `link_random_1` as `gate_link` passed on the RTL before the last two transmitter changes and was not run again | `make pnr-link`, `make pnr-link-gate PNR_LINK_GATE_TEST=random_1` |
+| Gate-level tests of the synthesized netlist | one link test with end A as the netlist, every control output known from the first clock in reset | `gate_link` (`link_smoke`, 1,596 flits A to B and 1,617 B to A, nothing lost) and `gate_reset` pass | `make pnr-link` |
 
 The layout is timed as the router's, after extraction with propagated clocks
-and with the reset timed from clock tree synthesis on (`syn/kz_link_reset.sdc`).
-The worst hold path at the fast corner is the reset's removal check into a
-receive-lane register (+19.5 ps). `make pnr-link` synthesizes with every
-register storing the value of its source, as the equivalence check needs
-(14,343 cells); that netlist shows -19.6 ps with ideal clocks before any
-repair, against +58.5 ps for `make synth-link`, and the layout closes it with
-the margins above.
+and with the reset timed from clock tree synthesis on (`syn/kz_link_reset.sdc`),
+its assertion included: the paths from `rst_ni` through the flops'
+clear-to-output arcs to the outputs are checked at both corners. The worst
+setup path at the slow corner runs from `router_credit_i`, which the router's
+grant logic drives and which arrives 1,300 ps after the edge
+(`syn/kz_link.sdc`), into the transmitter's credit count. The worst hold path at
+the fast corner runs from `router_flit_i` into a transmit buffer macro
+(+19.5 ps). Every output is held to change no sooner than 40 ps after the edge,
+the minimum that every input of the three blocks assumes. `make pnr-link`
+synthesizes with every register storing the value of its source, as the
+equivalence check needs (14,465 cells, +10.8 ps with ideal clocks before any
+repair), and the layout closes it with the margins above.
 
 ### The router network on link layers
 
@@ -436,7 +442,10 @@ testbench. The items below are checks not yet run, limits and weaknesses.
   because deskew is the PHY's job, and decodes flits for its targeted
   corruption and replay counts at x4 only.
 - A timer replay and a NAK that name the same flit can send it twice, when the
-  NAK arrives after the timer's replay left. The receiver drops the second copy.
+  NAK arrives after the timer's replay was loaded for sending. The receiver
+  drops the second copy. `link_nak_timer_race` accepts one or two sends at
+  each offset it tries and checks the counters, not the exact cycle at which
+  one send turns into two.
 - The NAK repeat takes its range from a search one cycle old, so it can name a
   flit that arrived in the cycle before, which is then sent again and dropped as
   a duplicate.
