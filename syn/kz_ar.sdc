@@ -5,10 +5,13 @@ set input_max 400
 set input_min 40
 set output_max 400
 set output_min -40
+set block_input_min 100
+set block_output_min -100
 
 # A port between two registers gets 400 ps on each side, as in the router's
-# constraints. Every output is held to change no sooner than 40 ps after the edge,
-# the minimum delay that every input of the three blocks assumes.
+# constraints. The router's local port is held to change no sooner than 100 ps
+# after the edge and assumes as much of the router, as kz_router.sdc states. Ports
+# that face blocks outside the project keep 40 ps on both sides.
 
 # Clock
 create_clock -name clk -period $clock_period [get_ports clk_i]
@@ -37,6 +40,8 @@ set_input_delay -max $input_max -clock clk $data_inputs
 set_input_delay -min $input_min -clock clk $data_inputs
 set_output_delay -max $output_max -clock clk $data_outputs
 set_output_delay -min $output_min -clock clk $data_outputs
+set_input_delay -min $block_input_min -clock clk [get_ports {rtr_in_rsp_i* rtr_out_req_i*}]
+set_output_delay -min $block_output_min -clock clk [get_ports {rtr_in_req_o* rtr_out_rsp_o*}]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 $data_outputs
 
@@ -51,16 +56,16 @@ set_load 2.0 $data_outputs
 # The router's local port is met through logic on both sides, so each signal
 # crosses at an agreed time after the edge instead of 400 ps. Our source choice
 # drives the ingress request, the router's throttle check turns TUSER into TREADY,
-# and we take TREADY back into the queues: 1100 ps for us, 200 ps for the router,
-# 576 ps for us again. TDATA leaves the source choice later and crosses at 1500 ps,
+# and we take TREADY back into the queues: 900 ps for us, 400 ps for the router,
+# 576 ps for us again. TDATA leaves the source choice later and crosses at 1300 ps,
 # because the router only stores it. On egress the router drives the request from
 # its output register, our classification turns TUSER and the collective bit of
-# TDATA into TREADY by 1100 ps, and the router takes TREADY back with the rest of
+# TDATA into TREADY by 900 ps, and the router takes TREADY back with the rest of
 # the cycle. kz_router.sdc carries the same times.
-set ingress_control_at 1100
-set ingress_data_at 1500
+set ingress_control_at 900
+set ingress_data_at 1300
 set ingress_ready_at 1300
-set egress_ready_at 1100
+set egress_ready_at 900
 
 # Ingress bits: 131 TVALID, 130 to 3 TDATA, 2 TLAST, 1 and 0 TUSER
 set ingress_control [get_ports {rtr_in_req_o[131] rtr_in_req_o[2] rtr_in_req_o[1] rtr_in_req_o[0]}]

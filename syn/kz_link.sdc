@@ -12,8 +12,9 @@ set apb_output_min -40
 # lanes' grant logic and cross at 1300 ps, as kz_router.sdc states. The PHY's
 # parallel interface is registered on its side too and the PHY is placed beside
 # the link layer, so its ports get 150 ps, a clock to output and a short wire.
-# Every output is held to change no sooner than 40 ps after the edge, the minimum
-# delay that every input of the three blocks assumes.
+# Router-side outputs are held to change no sooner than 100 ps after the edge and
+# the inputs assume as much of the router, as kz_router.sdc states. The PHY and
+# APB ports face blocks outside the project and keep 40 ps on both sides.
 set router_input_max 400
 set router_output_max 400
 set router_credit_at 1300
@@ -21,6 +22,8 @@ set phy_input_max 150
 set phy_output_max 150
 set register_input_min 40
 set register_output_min -40
+set router_input_min 100
+set router_output_min -100
 
 # Clock
 create_clock -name clk -period $clock_period [get_ports clk_i]
@@ -55,6 +58,8 @@ set_output_delay -max $router_output_max -clock clk $router_outputs
 set_output_delay -max $phy_output_max -clock clk $phy_outputs
 set_output_delay -min $register_output_min -clock clk [concat $router_outputs $phy_outputs]
 set_input_delay -max $router_credit_at -clock clk [get_ports router_credit_i*]
+set_input_delay -min $router_input_min -clock clk $router_inputs
+set_output_delay -min $router_output_min -clock clk $router_outputs
 
 # Management, with the router's budgets. The only combinational path from an
 # input to an output is the APB read, apb_req_i to apb_rsp_o (13 cells in

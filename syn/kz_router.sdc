@@ -5,11 +5,15 @@ set input_max 400
 set input_min 40
 set output_max 400
 set output_min -40
+set block_input_min 100
+set block_output_min -100
 
-# A port between two registers gets 400 ps on each side. Every output is held to
-# change no sooner than 40 ps after the edge, the minimum delay that every input
-# of the three blocks assumes. We raise the outputs' guarantee rather than lower
-# the inputs' minimum, because the router's hold margin at the fast corner is thin.
+# A port between two registers gets 400 ps on each side. Ports that face another
+# block of the project (the link layers and the all-reduce engine) are held to
+# change no sooner than 100 ps after the edge and assume as much of the partner,
+# whose outputs also leave flops behind its own clock tree. Without that, hold
+# repair puts long buffer chains on every input, which then miss setup at the slow
+# corner. APB faces a bridge outside the project and keeps 40 ps on both sides.
 
 # Clock
 create_clock -name clk -period $clock_period [get_ports clk_i]
@@ -38,6 +42,12 @@ set_input_delay -max $input_max -clock clk $data_inputs
 set_input_delay -min $input_min -clock clk $data_inputs
 set_output_delay -max $output_max -clock clk $data_outputs
 set_output_delay -min $output_min -clock clk $data_outputs
+set_input_delay -min $block_input_min -clock clk [get_ports {
+  net_flit_i* net_credit_i* net_link_up_i* ingress_req_i* egress_rsp_i*
+}]
+set_output_delay -min $block_output_min -clock clk [get_ports {
+  net_flit_o* net_credit_o* net_ready_o* ingress_rsp_o* egress_req_o*
+}]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 $data_outputs
 
@@ -52,16 +62,16 @@ set_load 2.0 $data_outputs
 # The local port meets the all-reduce engine through logic on both sides, so each
 # signal crosses at an agreed time after the edge instead of 400 ps. The engine's
 # source choice drives the ingress request, our throttle check turns TUSER into
-# TREADY, and the engine takes TREADY back into its queues: 1100 ps for the engine,
-# 200 ps for us, 576 ps for the engine again. TDATA leaves the source choice later
-# and crosses at 1500 ps, which leaves us plenty to store it. On egress we drive the
+# TREADY, and the engine takes TREADY back into its queues: 900 ps for the engine,
+# 400 ps for us, 576 ps for the engine again. TDATA leaves the source choice later
+# and crosses at 1300 ps, which leaves us enough to store it. On egress we drive the
 # request from the output register, the engine's classification turns TUSER and
-# the collective bit of TDATA into TREADY by 1100 ps, and we take TREADY back with
+# the collective bit of TDATA into TREADY by 900 ps, and we take TREADY back with
 # the rest of the cycle. kz_ar.sdc carries the same times.
-set ingress_control_at 1100
-set ingress_data_at 1500
+set ingress_control_at 900
+set ingress_data_at 1300
 set ingress_ready_at 1300
-set egress_ready_at 1100
+set egress_ready_at 900
 
 # Ingress bits: 131 TVALID, 130 to 3 TDATA, 2 TLAST, 1 and 0 TUSER
 set ingress_control [get_ports {ingress_req_i[131] ingress_req_i[2] ingress_req_i[1] ingress_req_i[0]}]

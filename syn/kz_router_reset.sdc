@@ -22,3 +22,9 @@ set ::sta_preset_clear_arcs_enabled 1
 # cleared and every other one holds a value that nothing reads before it is
 # written again, so they are not timed
 set_false_path -from [get_ports rst_ni] -through [all_registers -output_pins] -to [all_registers -data_pins]
+
+# Credits and ingress TREADY are gated with rst_ni at the pins, so once the reset
+# is asserted the flops cleared behind them cannot change those outputs, and only
+# the gate's own path from rst_ni is timed
+set_false_path -from [get_ports rst_ni] -through [all_registers -output_pins] \
+  -to [get_ports {net_credit_o* ingress_rsp_o*}]

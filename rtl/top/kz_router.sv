@@ -208,6 +208,9 @@ module kz_router
   // keeps the enable bit's fan-out out of the allocation paths.
   logic local_live_q;
 
+  // Ingress ready before its reset gate
+  axis_rsp_t ingress_rsp;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       local_live_q <= 1'b0;
@@ -218,6 +221,11 @@ module kz_router
 
   assign rx_live[PortLocal] = local_live_q;
   assign tx_live[PortLocal] = local_live_q;
+
+  // Credits and ingress TREADY come through logic behind flops that the reset tree
+  // clears late in the cycle. Both are gated with rst_ni itself, so they fall early in
+  // the cycle a reset begins and a live partner captures them cleanly.
+  assign ingress_rsp_o = axis_rsp_t'(ingress_rsp & {$bits(axis_rsp_t){rst_ni}});
 
   for (genvar p = 1; p < NumPorts; p++) begin : g_link
     kz_link_monitor #(
@@ -234,7 +242,7 @@ module kz_router
     assign in_flit[p] = net_flit_i[p-1];
     assign out_credit[p] = net_credit_i[p-1];
     assign net_flit_o[p-1] = out_flit[p];
-    assign net_credit_o[p-1] = in_credit[p];
+    assign net_credit_o[p-1] = credit_t'(in_credit[p] & {$bits(credit_t){rst_ni}});
     assign net_ready_o[p-1] = node_cfg.enable;
   end
 
@@ -341,7 +349,7 @@ module kz_router
     .current_epoch_i(current_epoch),
     .epoch_change_i (epoch_change),
     .ingress_req_i  (ingress_req_i),
-    .ingress_rsp_o  (ingress_rsp_o),
+    .ingress_rsp_o  (ingress_rsp),
     .egress_req_o   (egress_req_o),
     .egress_rsp_i   (egress_rsp_i),
     .inject_flit_o  (in_flit[PortLocal]),
