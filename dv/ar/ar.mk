@@ -75,7 +75,7 @@ $(eval $(call ar_test,host_coll_bit,4,52,))
 # Reported faults
 $(eval $(call ar_test,comm_queue,3,56,))
 $(eval $(call ar_test,retry_reply,2,57,))
-$(eval $(call ar_test,fail_no_send,3,58,))
+$(eval $(call ar_test,fail_no_send,3,6,))
 $(eval $(call ar_test,relay_halt_clear,2,59,))
 $(eval $(call ar_test,ack_repeat,4,60,))
 $(eval $(call ar_test,host_ninth_beat,2,61,))

@@ -155,6 +155,7 @@ class kz_ar_tb_network;
     if (req.tvalid === 1'b1 && req.tuser.first && !head_showing[e]) begin
       head_showing[e] = 1;
       head_shown[e] = now();
+      if (scoreboard != null && req.tdata[HeaderWidth]) scoreboard.on_head_shown(e, req.tdata);
     end
     if (in_ready[e] && req.tvalid === 1'b1) begin
       if (req.tuser.first) begin
@@ -173,6 +174,7 @@ class kz_ar_tb_network;
       end
       if (open[e] != null) begin
         open[e].flits.push_back(req.tdata);
+        if (scoreboard != null && open[e].engine()) scoreboard.on_engine_beat(e);
         if (req.tlast) begin
           route(open[e]);
           open[e] = null;

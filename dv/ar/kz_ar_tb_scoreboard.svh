@@ -14,28 +14,36 @@ class kz_ar_tb_scoreboard;
   int unsigned    host_lost_count;
 
   // Sends after a failure: the collective numbers each engine has sent an abort for, its recent
-  // data packets, and by stream the sequence numbers sent, the highest ack count delivered and
-  // the last restart of the retransmission timer
+  // data packets and engine beats taken, and by stream the sequence numbers sent, the highest ack
+  // count delivered and the cycles between which the retransmission timer last restarted
   typedef struct {
     int unsigned shown_at;
     int unsigned coll;
     string       text;
   } sent_t;
 
-  bit          aborted     [MaxEngines][int unsigned];
-  sent_t       recent_data [MaxEngines][$];
-  int unsigned last_stream [MaxEngines];
-  int unsigned sent_top    [int unsigned];
-  int unsigned acked_top   [int unsigned];
-  int unsigned restart_at  [int unsigned];
-  bit          restart_send[int unsigned];
-  int unsigned failed_at   [MaxEngines][int unsigned];
+  bit          aborted      [MaxEngines][int unsigned];
+  sent_t       recent_data  [MaxEngines][$];
+  int unsigned recent_beats [MaxEngines][$];
+  int unsigned last_stream  [MaxEngines];
+  int unsigned sent_top     [int unsigned];
+  int unsigned acked_top    [int unsigned];
+  int unsigned restart_first[int unsigned];
+  int unsigned restart_last [int unsigned];
+  int unsigned failed_at    [MaxEngines][int unsigned];
 
-  // The paths between the router port and the timer are not specified. An expiry is placed up to
-  // this many cycles after the periods counted from the ack that restarted the timer, or up to
-  // this many cycles before those counted from the head of the packet that started it. A head
-  // counts from the cycle it is first presented, because TVALID may not be withdrawn.
+  // The paths between the router port and the timer are not specified. A restart by an ack is
+  // placed from its delivery to ack_slack cycles after it, and one by a send from fail_slack
+  // cycles before the head is first presented to that cycle. A head counts from the cycle it is
+  // first presented, because TVALID may not be withdrawn. On an idle port the engine's abort
+  // follows the periods counted from an ack's delivery six cycles later than those counted from
+  // a head, so we allow six cycles for the ack path.
   int unsigned fail_slack = 4;
+  int unsigned ack_slack = 6;
+
+  // A data packet whose head is in the engine's output stage at the failure still goes out whole,
+  // so at most this many flits are taken ahead of it after the expiry
+  int unsigned stage_flits = 3;
 
   // Acks by stream: the last one sent, and the duplicate data packets delivered and not yet
   // answered. The answer to a duplicate can wait behind a data packet at a slow router port, so
@@ -141,6 +149,7 @@ class kz_ar_tb_scoreboard;
     int unsigned keys[$];
     aborted[engine].delete();
     recent_data[engine].delete();
+    recent_beats[engine].delete();
     failed_at[engine].delete();
     foreach (sent_top[key]) if ((key >> 19) == engine) keys.push_back(key);
     foreach (seen_seq[key]) if ((key >> 19) == engine) keys.push_back(key);
@@ -149,8 +158,8 @@ class kz_ar_tb_scoreboard;
     foreach (keys[i]) begin
       sent_top.delete(keys[i]);
       acked_top.delete(keys[i]);
-      restart_at.delete(keys[i]);
-      restart_send.delete(keys[i]);
+      restart_first.delete(keys[i]);
+      restart_last.delete(keys[i]);
       last_ack.delete(keys[i]);
       last_ack_at.delete(keys[i]);
       seen_seq.delete(keys[i]);
@@ -167,8 +176,7 @@ class kz_ar_tb_scoreboard;
       if (ack.whole) acked_top[key] = 1 << SeqWidth;
       else if (ack.count > top) begin
         acked_top[key] = ack.count;
-        restart_at[key] = now();
-        restart_send[key] = 0;
+        note_restart(key, now(), now() + ack_slack);
       end
     end else if (packet.kind() == KindData) begin
       kz_ar_data_fields_t data = packet.data_fields();
@@ -177,23 +185,43 @@ class kz_ar_tb_scoreboard;
     end
   endfunction
 
-  // No data packet of a collective follows the engine's abort for it. The timer of the stream
-  // restarts when an ack advances the count and when a packet is sent with none unacknowledged.
+  // Every restart of a stream's timer lies in its own window of cycles, so the last one lies
+  // between the latest first cycle and the latest last cycle of those windows
+  function void note_restart(int unsigned key, int unsigned first, int unsigned last);
+    if (!restart_first.exists(key) || first > restart_first[key]) restart_first[key] = first;
+    if (!restart_last.exists(key) || last > restart_last[key]) restart_last[key] = last;
+  endfunction
+
+  // A data head as the engine first presents it, before any ack delivered while the packet is
+  // taken. The timer of the stream restarts when an ack advances the count and when a packet is
+  // sent with none unacknowledged.
+  function void on_head_shown(int engine, bit [127:0] flit);
+    kz_ar_head_t head = head_of(flit);
+    kz_ar_data_fields_t data;
+    int unsigned key;
+    int unsigned top;
+    int unsigned covered;
+    if (head.kind != KindData) return;
+    data = kz_ar_data_fields_t'(head.fields[$bits(kz_ar_data_fields_t)-1:0]);
+    key = stream_key(engine, head.coll, head.phase);
+    top = sent_top.exists(key) ? sent_top[key] : 0;
+    covered = acked_top.exists(key) ? acked_top[key] : 0;
+    if (covered >= top) note_restart(key, now() - fail_slack, now());
+    if (data.seq + 1 > top) sent_top[key] = data.seq + 1;
+    last_stream[engine] = key;
+  endfunction
+
+  function void on_engine_beat(int engine);
+    recent_beats[engine].push_back(now());
+    if (recent_beats[engine].size() > 64) void'(recent_beats[engine].pop_front());
+  endfunction
+
+  // No data packet of a collective follows the engine's abort for it
   function void check_data_sent(int engine, kz_ar_tb_packet packet);
-    kz_ar_data_fields_t data = packet.data_fields();
-    int unsigned key = stream_key(engine, packet.coll(), packet.phase());
-    int unsigned top = sent_top.exists(key) ? sent_top[key] : 0;
-    int unsigned covered = acked_top.exists(key) ? acked_top[key] : 0;
     sent_t sent;
     if (aborted[engine].exists(packet.coll()))
       tb_error($sformatf("engine %0d: %s after the engine sent an abort for its collective", engine,
                          packet.describe()));
-    if (covered >= top) begin
-      restart_at[key] = packet.shown_at;
-      restart_send[key] = 1;
-    end
-    if (data.seq + 1 > top) sent_top[key] = data.seq + 1;
-    last_stream[engine] = key;
     sent.shown_at = packet.shown_at;
     sent.coll = packet.coll();
     sent.text = packet.describe();
@@ -202,7 +230,8 @@ class kz_ar_tb_scoreboard;
   endfunction
 
   // An engine's own RETRY_LIMIT abort: the collective ended at the last expiry before it, a whole
-  // number of periods after the last restart of the timer of its stream
+  // number of periods after the last restart of the timer of its stream. One data packet whose
+  // head was already in the output stage may follow that expiry, and no other.
   function void check_abort_sent(int engine, kz_ar_tb_packet packet);
     kz_ar_abort_fields_t fields = packet.abort_fields();
     int unsigned coll = packet.coll();
@@ -210,15 +239,27 @@ class kz_ar_tb_scoreboard;
     int unsigned period = retx_setting[engine];
     if (fields.cause == CauseDisabled) return;
     if (fields.cause == CauseRetryLimit && fields.origin == packet.src() && !aborted[engine].exists(coll) &&
-        ((key >> 3) & 16'hFFFF) == coll && restart_at.exists(key) &&
-        packet.shown_at - restart_at[key] + fail_slack >= period) begin
-      int unsigned start = restart_send[key] ? restart_at[key] - fail_slack : restart_at[key];
-      int unsigned expiry = start + (packet.shown_at - start) / period * period;
+        ((key >> 3) & 16'hFFFF) == coll && restart_first.exists(key) &&
+        packet.shown_at - restart_first[key] >= period) begin
+      int unsigned periods = (packet.shown_at - restart_first[key]) / period * period;
+      int unsigned expiry = restart_first[key] + periods;
+      int unsigned latest = restart_last[key] + periods;
+      int unsigned late = 0;
       failed_at[engine][coll] = expiry;
-      for (int i = 0; i < recent_data[engine].size(); i++)
-        if (recent_data[engine][i].coll == coll && recent_data[engine][i].shown_at > expiry + fail_slack)
-          tb_error($sformatf("engine %0d: %s presented in cycle %0d, after the expiry near cycle %0d that ended its collective",
-                             engine, recent_data[engine][i].text, recent_data[engine][i].shown_at, expiry));
+      for (int i = 0; i < recent_data[engine].size(); i++) begin
+        sent_t sent = recent_data[engine][i];
+        int unsigned ahead = 0;
+        if (sent.coll != coll || sent.shown_at <= latest) continue;
+        late++;
+        for (int b = 0; b < recent_beats[engine].size(); b++)
+          if (recent_beats[engine][b] > latest && recent_beats[engine][b] < sent.shown_at) ahead++;
+        if (late > 1)
+          tb_error($sformatf("engine %0d: %s presented in cycle %0d, a second data packet after the expiry in cycles %0d to %0d that ended its collective",
+                             engine, sent.text, sent.shown_at, expiry, latest));
+        else if (ahead >= stage_flits)
+          tb_error($sformatf("engine %0d: %s presented in cycle %0d behind %0d flits taken after the expiry in cycles %0d to %0d that ended its collective, so it was started after it",
+                             engine, sent.text, sent.shown_at, ahead, expiry, latest));
+      end
     end
     aborted[engine][coll] = 1;
   endfunction

@@ -1196,8 +1196,9 @@ class kz_ar_tb_tests;
 
   // The successor of engine 0 in a ring of three stops answering while engine 0 has a window in
   // flight and the router takes beats at half rate, so that retransmission bursts overlap when
-  // RETRY_LIMIT ends the collective. The scoreboard checks that no data packet of it leaves after
-  // that expiry. Memory that answers slowly leaves reads of the stream outstanding at the failure.
+  // RETRY_LIMIT ends the collective. The scoreboard checks that at most the data packet whose head
+  // is already in the output stage reaches the router after that expiry, and none after the
+  // aborts. Memory that answers slowly leaves reads of the stream outstanding at the failure.
   task fail_no_send();
     int unsigned mute_after[] = '{120, 200, 280};
     int unsigned busy = 0;
