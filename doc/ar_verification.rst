@@ -124,8 +124,20 @@ These checks run in every test.
        posted at that engine, no read over a write whose data or response is
        still out
    * - Pins
-     - no TREADY, TVALID or AXI valid while an engine is in reset, and host
-       egress, router ingress, AR, AW and W held unchanged until taken
+     - no TREADY, TVALID, AXI valid, RREADY, BREADY or PREADY in any cycle
+       of a reset, the first included, and host egress, router ingress, AR,
+       AW and W held unchanged until taken
+   * - Sends after a failure
+     - for a collective that an engine ends with its own ``RETRY_LIMIT``, no
+       data head after its first abort for it, and at most one data head
+       after the latest possible expiry (placed from the timer restarts seen
+       at the ports), with fewer than three engine flits taken between them
+   * - Repeated acks
+     - no ack of a stream (other than a whole-phase ack) equal to the
+       previous one without a duplicate of that stream delivered before it
+   * - Ninth beat
+     - a host packet without TLAST on its ninth beat is cut there by the
+       router model, counted and not delivered, as the router does
    * - Host traffic
      - every host packet arrives once at its target, unchanged apart from the
        router's header bits 47:24. Nothing on host egress has the collective
@@ -439,6 +451,51 @@ fault's outcome. Halt clear must clear ``ERR_INFO.valid``, and after a new
        reinjection. Host packets arrive unchanged and reinjected ones go back
        through the reinjection queue while engine packets flow.
      - A5
+   * - ``ar_comm_queue``
+     - 3
+     - ``COMM`` and ``NBR_X`` to ``NBR_Z`` written for another ring while a
+       collective runs, a second descriptor posted, which starts from the
+       queue right after the first completes and must run on the new ring
+     - Registers
+   * - ``ar_retry_reply``
+     - 2
+     - ``RETRY_LIMIT`` 1 with one reply before the first expiry, 2 with one
+       reply between the first and second expiries, and 1 against a live
+       successor that answers each burst with a wait and acknowledges 250
+       cycles later. The end comes at the expiry the rule gives, or the
+       collective completes.
+     - Waits, retransmission and probes
+   * - ``ar_fail_no_send``
+     - 3
+     - a ring of three whose successor stops answering at a random point,
+       six runs with memory latency 10 to 120 and the router taking beats at
+       50 percent, so retransmission bursts run into each other. Nothing of
+       the collective leaves after its failure beyond what the specification
+       allows.
+     - Errors
+   * - ``ar_relay_halt_clear``
+     - 2
+     - an abort packet taken from the router from seven cycles before to
+       four cycles after a halt clear, with a free and with a full relay
+       memory. The one that reaches the scheduler in the clear's cycle is
+       relayed once and does not halt the engine.
+     - Coinciding events
+   * - ``ar_ack_repeat``
+     - 4
+     - nine collectives of 1,500 to 4,000 elements on rings of 2 to 4 with
+       ``ACK_COALESCE`` 0
+     - Acknowledgment
+   * - ``ar_host_ninth_beat``
+     - 2
+     - a twelve-beat host packet with TLAST on the twelfth only, then a
+       2-beat packet. Beat 9 reaches the router without TLAST, the router
+       model discards the packet, and the next one arrives intact.
+     - Host traffic
+   * - ``ar_reset_ready``
+     - 2
+     - an engine reset in mid-collective with 32 reads and 16 writes
+       outstanding, with the reset checks above
+     - Reset
 
 Random mixes
 ~~~~~~~~~~~~
