@@ -550,6 +550,5 @@ The worst path runs from the transmit lanes' ``phase_q`` through the
 transmitter's pick into ``pick_q``, 21 cells deep. The same report gives a
 layout estimate, with wires from a rough placement, the clock tree and port
 buffers, of 2 ps slack. The routed layout of ``make pnr-link``, timed after
-extraction, has +291.7 ps at the slow corner, on the path from
-``router_credit_i``, which arrives 1,300 ps after the edge, into the
-transmitter's ``credit_q``. The worst register-to-register path has +301.6 ps.
+extraction, has +330.6 ps at the slow corner, on the reset's assertion into APB
+read data. The worst register-to-register path has +332.8 ps.

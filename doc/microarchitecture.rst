@@ -173,8 +173,9 @@ therefore leave at one flit per cycle.
 The local port adds two stages at each end. An AXI4-Stream beat accepted in
 cycle *a* is checked in cycle *a*\ +1 and reaches port 0's input in cycle
 *a*\ +2. A one-flit packet in port 0's output register in cycle *t* is shown on
-the egress stream in cycle *t*\ +2. A packet that a node sends to itself
-therefore shows on egress 8 cycles after its beat was accepted.
+the egress stream in cycle *t*\ +3, behind egress's own output register. A
+packet that a node sends to itself therefore shows on egress 9 cycles after its
+beat was accepted.
 
 Signals between units
 ---------------------
