@@ -1,8 +1,12 @@
 # Kolwezi-RTR
 
 Release 1.1 (git tags `1.1` and `1.0.1`, on one commit): the router with its
-changes after release 1.0, and its link layer `kz_link`. The all-reduce engine
-`kz_ar` is in the repository but not yet part of a release.
+changes after release 1.0, and its link layer `kz_link`. The tree after that
+release holds mends of both blocks (egress after a disable, a registered egress
+output, reset-gated credits and ingress TREADY, four link-layer transmitter and
+controller faults) and new port budgets, laid out again; they are not yet part
+of a release. The all-reduce engine `kz_ar` is in the repository but not yet
+part of a release.
 
 Kolwezi-RTR is a seven-port, fault-tolerant adaptive router for a 3D-torus
 chip-to-chip fabric of up to 4,096 nodes (16-ary 3-cube), written in
@@ -99,11 +103,17 @@ Each figure below names the make target that measured it. After release 1.0
 the router gained three changes: a parked route for heads whose route has no
 live port, routed again after a link rise or a commit (design review E2), a
 fairness bound for adaptive packets that hold an output lane, and a registered
-bank-state compare at the input ports. Every figure below was measured on the
-RTL of release 1.1. The synthesis rows come from the runs made when those
-changes landed, and the router's RTL has not changed since. `make perf` and
-`make test-net-long` did not run to their end (see the known issues), so the
-rows name the runs that gave them. Simulation figures are from the team
+bank-state compare at the input ports. After release 1.1 it gained three more:
+egress closes and drops a packet cut when port 0 stops, egress drives its
+stream from an output register (one more cycle of egress latency), and the
+credits and ingress TREADY are gated with the reset at the pins. The layout,
+equivalence, gate-level, synthesis, coverage, formal and mutant rows were
+measured on the current tree, and so were the rows of `make test-net`, read
+from the logs of the final CI run (the same figures as in release 1.1 except
+the fault sequence and the engine's network runs, whose cycle counts move with
+the extra egress cycle). `make perf` and `make test-net-long` were not run on
+the current tree and did not run to their end on release 1.1 (see the known
+issues), so their rows come from release 1.1's runs. Simulation figures are from the team
 simulator with fixed seeds, on 4x4x1 (z links absent) or 4x4x4 as stated.
 
 | Figure | Target | Measured | Make target |
@@ -115,7 +125,7 @@ simulator with fixed seeds, on 4x4x1 (z links absent) or 4x4x4 as stated.
 | Accepted throughput, 4x4x4, one link at fault distance 1 failed at run time | at least 0.4 | 0.506 at 0.5 offered | `make perf` (`throughput_runtime_fault`) |
 | Target run, 4x4x4, 0.3 flits/node/cycle, one link failing at a random cycle | no loss beyond truncated and dead-node packets, no duplicate, drained within 20,000 cycles | link failed at cycle 2,782, firmware learned it from the router's fault report, last commit 4,773 cycles and retire 5,419 cycles after the failure, 28,494 packets delivered, 120 ejected for reinjection and reinjected, one packet drained at the failure, nothing else lost. The run printed these figures and TEST PASSED, and the simulator then started it again after an internal fault, so the make rule has no verdict | `make test-net-long` (`fault_target_3d`) |
 | Same run with a node dying at a random cycle | as above | node died at cycle 2,822, last commit 5,170 cycles and retire 5,804 cycles later, 30,018 packets delivered, 425 ejected for reinjection, one packet truncated, 355 packets to the dead node discarded, nothing else lost | `make test-net-long` (`dead_node_runtime_3d`) |
-| Faults one after another under 0.3 load, full firmware loop, 4x4x1 | as above, epoch number wrapped | 5 faults (three links down, one node death, one link back up) and 12 changes without a fault, 17 changes in all with one wrap of the epoch number, 7,108 packets delivered, nothing lost beyond cut packets and packets to the dead node, no failed drain check | `make test-net` (`fault_sequence`) |
+| Faults one after another under 0.3 load, full firmware loop, 4x4x1 | as above, epoch number wrapped | 5 faults (three links down, one node death, one link back up) and 12 changes without a fault, 17 changes in all with one wrap of the epoch number, 6,835 packets delivered, nothing lost beyond cut packets and packets to the dead node, no failed drain check | `make test-net` (`fault_sequence`) |
 | Same on 4x4x4 | as above | 6 faults (four links down, one node death, one link back up) and 14 changes without a fault, 20 changes with one wrap, 105,807 packets delivered, no failed drain check | `make test-net-long` (`fault_sequence_3d`) |
 | Epoch switch without a fault, under traffic (4x4x1) | no loss, no port stalled over 64 cycles | nothing lost, longest ingress stall 0 cycles, longest head wait at a hop 12 cycles, change done in 178 cycles | `make test-net` (`epoch_switch`) |
 | Back-to-back one-flit packets on one lane | 1 flit/cycle | 1 flit/cycle on 4-cycle links, 0.90 on 6-cycle links (credit loop 2L + 6 = 18 cycles for 16 slots) | `make test-net` (`back_to_back`) |
@@ -127,38 +137,47 @@ simulator with fixed seeds, on 4x4x1 (z links absent) or 4x4x4 as stated.
 | Control lane on a 6-cycle link | one flit per credit round trip | 0.0588 flits/cycle with the relay, 0.0714 without | `make perf` (`control_lane`, `control_lane_norelay`) |
 | One-flit packets, every router of 4x4x1 inside a fault region | documented limit | 0.404 accepted at 0.4 offered, 0.434 at 0.45, 0.446 at 0.5 | `make perf` (`region_one_flit`) |
 | Injection gap during an epoch change, THROTTLE_GAP 20 | 20 cycles | 20 cycles between new packets, 1 cycle between reinjected ones | `make test-net` (`epoch_throttle`) |
-| Layout, ASAP7, 533 MHz (1.876 ns), whole router flat, after extraction | no negative setup or hold slack at the slow (WC) and fast (BC) corners, every net routed, no router DRC violation | setup +140.4 ps (WC) and +616.5 ps (BC), hold +60.9 ps (WC) and +6.2 ps (BC), no failing endpoint, 0 unrouted nets, 0 DRC violations | `make pnr` |
-| Layout size | | 251,978 cells without fill and tap cells (47,536 registers, 2 SRAM macros), 41,642 um2, 44% utilization, layout 768 s on three cores on a shared machine | `make pnr` |
-| Equivalence of the routed netlist to the RTL, table macros compared at their pins | proved, exit 0 | equivalent (exit 0), macros compared at their pins, 1,319 s on a shared machine | `make pnr` |
-| Gate-level tests of the synthesized netlist | one network test with a netlist node, every control output known from the first clock in reset | `gate_network` (uniform load with a failed link on 4x4x1, node 14 as netlist, nothing lost) and `gate_reset` pass | `make pnr` |
-| Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack (150 ps was the project's margin goal for layout) | worst setup slack +0.6 ps (seed 0), +45.3 ps (seed 1), +40.5 ps (seed 2) | `make synth`, `make synth SYNTH_SEED=1`, `SYNTH_SEED=2` |
-| Cells and area after synthesis | | 205,883 cells (47,536 registers, 2 SRAM macros), 37,273 um2 (seed 0) | `make synth` |
-| Line and branch coverage of `rtl/`, full build | at least 90% each | lines 99.4% (1,857 of 1,868), branches 97.5% (629 of 645), over the unit testbenches of seven units and every network test of `make test-net` in Verilator, with the exclusions of `dv/cov/exclusions.txt` | `make coverage` |
+| Layout, ASAP7, 533 MHz (1.876 ns), whole router flat, after extraction | no negative setup or hold slack at the slow (WC) and fast (BC) corners, every net routed, no router DRC violation | setup +58.2 ps (WC) and +248.2 ps (BC), hold +48.6 ps (WC) and +10.4 ps (BC), no failing endpoint, 0 unrouted nets, 0 DRC violations | `make pnr` |
+| Boundary paths of the layout, worst slack at WC / BC | no negative slack | input to register: setup +145.9 / +525.2 ps, hold +70.0 / +53.2 ps; register to output: setup +233.6 / +753.9 ps, hold +319.6 / +136.9 ps; input to output: setup +68.4 / +248.2 ps, hold +291.6 / +136.6 ps; reset to output: setup +58.2 / +520.4 ps, hold +536.9 / +220.4 ps | `make pnr` |
+| Layout size | | 242,538 cells without fill and tap cells (47,683 registers, 2 SRAM macros), 40,841 um2, 44% utilization, layout 388 s on six cores | `make pnr` |
+| Equivalence of the routed netlist to the RTL, table macros compared at their pins | proved, exit 0 | equivalent (exit 0), macros compared at their pins, about 5 minutes | `make pnr` |
+| Gate-level tests of the synthesized netlist | one network test with a netlist node, every control output known from the first clock in reset | `gate_network` (uniform load with a failed link on 4x4x1, node 14 as netlist, 1,940 packets delivered, nothing lost) and `gate_reset` pass | `make pnr` |
+| Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack (150 ps was the project's margin goal for layout) | worst setup slack -17.0 ps (seed 0, one endpoint, see the known issues), +68.8 ps (seed 1), +44.3 ps (seed 2) | `make synth`, `make synth SYNTH_SEED=1`, `SYNTH_SEED=2` |
+| Cells and area after synthesis | | 205,690 cells (47,683 registers, 2 SRAM macros), 37,298 um2 (seed 0) | `make synth` |
+| Line and branch coverage of `rtl/`, full build | at least 90% each | lines 99.3% (1,893 of 1,906), branches 97.3% (649 of 667), over the unit testbenches of seven units and every network test of `make test-net` in Verilator, with the exclusions of `dv/cov/exclusions.txt` | `make coverage` |
 | Cover points of the test plan | each hit or listed with a reason | 155 of 170 bins hit, the other 15 listed in `dv/cov/points/known.txt` with their reasons (8 cannot occur, 7 are reachable but not hit, see the known issues) | `make coverage` |
 | Formal proofs | proved, or bounded with the depth stated | 17 jobs pass: 13 proofs (input lane credits, order at depth 2 and what it shows, output port credit bounds, allocator exclusive ownership, switch allocator fairness (a firm adaptive request that keeps its output is granted within 22 cycles), reconfiguration controller bank rules and drain check, escape lookup by its own bank, mailbox receive FIFO, event FIFO) and 4 bounded checks (input lane order at depth 4 to 15 cycles, held heads to 14, switch order to 7, progress to 12) | `make formal` |
-| Mutants | each killed, or proved equivalent, at most two waived | 72 rows, 42 in the router, 15 in the link layer and 15 in the all-reduce engine. In CI: 57 killed (the router's and the link layer's 54 and the engine's M68, M69 and M70), one (M33) proved equivalent with eqy, two waived with a reason each (M53, M56, both in the link layer), and the engine's other 12 rows not enabled (see the engine's known issues) | `make mutants` |
+| Mutants | each killed, or proved equivalent, at most two waived | 72 rows, 42 in the router, 15 in the link layer and 15 in the all-reduce engine (M51 left the table when its line was rewritten, and M83 was drawn from the same link file in its place). In CI: 57 killed (the router's and the link layer's 54 and the engine's M68, M69 and M70), one (M33) proved equivalent with eqy, two waived with a reason each (M53, M56, both in the link layer), and the engine's other 12 rows not enabled (see the engine's known issues) | `make mutants` |
 
 The layout is timed after extraction of the routed wires, with propagated
-clocks, and the reset is timed for recovery and removal from clock tree
-synthesis on, once placement has buffered it. The layout figures replace the
-synthesis margin as the timing sign-off: the 150 ps synthesis margin was a goal
-for layout headroom, and the layout closes with +140.4 ps at the slow corner.
-The hold margin at the fast corner is thin (+6.2 ps). `make pnr`
-synthesizes again with the settings of `make synth`, except that every
-register stores the value of its source and never its complement, as the
-equivalence check needs (206,908 cells). The equivalence proof counts an
+clocks. The reset is timed from clock tree synthesis on, once placement has
+buffered it: its release for recovery and removal at every flop, and its
+assertion through the flops' clear-to-output arcs to the outputs. Port budgets
+are in `syn/kz_router.sdc`: 400 ps on each side of a register-to-register
+crossing, the local port's round trips with the all-reduce engine split between
+the two blocks (ingress TUSER at 900 ps, TREADY at 1,300 ps, TDATA at 1,300 ps;
+egress TREADY at 900 ps), the credits at 1,300 ps, and minimum delays of 100 ps
+on ports between the project's blocks and 40 ps on APB. The layout figures
+replace the synthesis margin as the timing sign-off: the 150 ps synthesis
+margin was a goal for layout headroom, and the layout closes with +58.2 ps at
+the slow corner, on the reset's assertion into APB read data; the worst
+register-to-register path has +199.0 ps. The hold margin at the fast corner is
+thin (+10.4 ps, into a table macro's write data). `make pnr` synthesizes again
+with the settings of `make synth`, except that every register stores the value
+of its source and never its complement, as the equivalence check needs
+(207,024 cells, +41.8 ps with ideal clocks). The equivalence proof counts an
 unknown value of the RTL as a don't-care, because reads past the end of the
 ten-entry FIFOs are unknown in the RTL, so the proof says nothing of those
 reads.
 
-Synthesis figures use ideal clocks and wires by fan-out. The path from the
-reconfiguration controller's bank state into an input port's route-compute
-register, which failed by 5.1 ps at seed 2 in release 1.0, now has +117.7,
-+45.3 and +57.5 ps at seeds 0, 1 and 2. The worst path of seed 0 (+0.6 ps)
-runs from an output port's credit count through the allocation into an input
-lane's front register; that class had +94.7 ps at seed 0 in release 1.0 and
-improved at seed 2 (26.4 to 89.3 ps), so the loss is taken as seed variation,
-which has not been shown.
+Synthesis figures use ideal clocks and wires by fan-out. At seed 0 one path
+fails by 17.0 ps: from input port 0's bank binding through the lookup
+arbitration into input port 2's lookup candidate register (class R7, 21 cells).
+Neither unit changed after release 1.1, whose seed 0 had +0.6 ps on another
+path (an output port's credit count through the allocation), and seeds 1 and 2
+meet with +68.8 and +44.3 ps, so the loss is taken as seed variation, which has
+not been shown. The layout closes the same logic with +199.0 ps between
+registers at the slow corner.
 
 ### Changes of the fault sequence
 
@@ -176,23 +195,23 @@ tables, which is none once both banks hold the same tree.
 
 | Change | Epoch | Cause | Start cycle | To last commit | To retire | Table entries written |
 |---|---|---|---|---|---|---|
-| 1 | 1 to 2 | link down | 590 | 974 | 1,140 | 256 |
-| 2 | 2 to 3 | no fault | 1,890 | 106 | 269 | 34 |
-| 3 | 3 to 4 | no fault | 2,223 | 7 | 170 | 0 |
-| 4 | 4 to 5 | no fault | 2,473 | 7 | 170 | 0 |
-| 5 | 5 to 6 | link down | 2,710 | 225 | 391 | 150 |
-| 6 | 6 to 7 | no fault | 3,261 | 106 | 270 | 150 |
-| 7 | 7 to 8 | no fault | 3,611 | 7 | 170 | 0 |
-| 8 | 8 to 9 | node death | 3,850 | 803 | 966 | 51 |
-| 9 | 9 to 10 | no fault | 4,976 | 117 | 280 | 51 |
-| 10 | 10 to 11 | no fault | 5,320 | 7 | 162 | 0 |
-| 11 | 11 to 12 | no fault | 5,562 | 9 | 166 | 0 |
-| 12 | 12 to 13 | link down | 5,791 | 281 | 440 | 31 |
-| 13 | 13 to 14 | no fault | 6,391 | 110 | 266 | 31 |
-| 14 | 14 to 15 | no fault | 6,737 | 9 | 167 | 0 |
-| 15 | 15 to 0 | link back up | 6,975 | 254 | 413 | 23 |
-| 16 | 0 to 1 | no fault | 7,548 | 76 | 229 | 23 |
-| 17 | 1 to 2 | no fault | 7,857 | 7 | 165 | 0 |
+| 1 | 1 to 2 | link down | 590 | 971 | 1,137 | 256 |
+| 2 | 2 to 3 | no fault | 1,871 | 106 | 269 | 34 |
+| 3 | 3 to 4 | no fault | 2,204 | 7 | 170 | 0 |
+| 4 | 4 to 5 | no fault | 2,438 | 7 | 170 | 0 |
+| 5 | 5 to 6 | link down | 2,674 | 231 | 398 | 150 |
+| 6 | 6 to 7 | no fault | 3,216 | 106 | 270 | 150 |
+| 7 | 7 to 8 | no fault | 3,566 | 7 | 170 | 0 |
+| 8 | 8 to 9 | node death | 3,798 | 799 | 962 | 51 |
+| 9 | 9 to 10 | no fault | 4,920 | 128 | 284 | 51 |
+| 10 | 10 to 11 | no fault | 5,268 | 9 | 166 | 0 |
+| 11 | 11 to 12 | no fault | 5,514 | 7 | 161 | 0 |
+| 12 | 12 to 13 | link down | 5,739 | 280 | 436 | 31 |
+| 13 | 13 to 14 | no fault | 6,319 | 102 | 257 | 31 |
+| 14 | 14 to 15 | no fault | 6,656 | 10 | 164 | 0 |
+| 15 | 15 to 0 | link back up | 6,887 | 257 | 412 | 23 |
+| 16 | 0 to 1 | no fault | 7,459 | 68 | 221 | 23 |
+| 17 | 1 to 2 | no fault | 7,760 | 10 | 169 | 0 |
 
 The 4x4x4 run (`make test-net-long`, `fault_sequence_3d`) made 20 changes with
 one wrap of the epoch number: four links down, one node death and one link
@@ -204,14 +223,15 @@ reports. Later link changes took 625 to 650 cycles to the last commit and
 CI (`.ci/run`, which calls `make ci`) runs lint and the synthesis lint on the
 three router builds, the link layer and the all-reduce engine, the unit
 testbenches, every test of `make test-net` (the router's, the link-layer
-builds' and the engine builds' on 4x4x1), the 65 link tests of `make
-test-link` and the 57 engine tests of `make test-ar` in the simulator, the
+builds' and the engine builds' on 4x4x1), the 69 link tests of `make
+test-link` and the 64 engine tests of `make test-ar` in the simulator, the
 router's network tests, the link tests and the unit testbenches in Verilator
-for coverage, the formal jobs and the mutants. On a clean clone it took 47
-minutes 57 seconds (2,877 s) on eight cores with nothing else on the machine,
-over the half hour aimed at: the engine's network tests on 4x4x1 take three to
-five minutes each and run last. Its summary counted 368 results passed and none
-failed.
+for coverage, the formal jobs and the mutants. On a clean clone of the tree
+before the last README and document commits it took 48 minutes 6 seconds
+(2,886 s) on eight cores, with synthesis of the engine running beside it for
+part of the time, over the half hour aimed at: the engine's network tests on
+4x4x1 take three to five minutes each and run last. Its summary counted 387
+results passed and none failed.
 
 ## Known issues
 
@@ -258,8 +278,32 @@ Missed targets and checks not run in full:
   (about 3,100 cycles a point), so no saturation point was measured;
   `link_latency_3d` was stopped, and `node_death`, `fault_target` and the
   simulation-speed entries were not run.
-- The router's layout closes with +6.2 ps of hold slack at the fast corner,
-  less than in release 1.0 (+26.8 ps).
+- `make synth` misses by 17.0 ps at seed 0 (one endpoint, a lookup
+  arbitration path of RTL unchanged since release 1.1) and meets at seeds 1 and
+  2. The path was not changed in the RTL; the layout, which is the timing
+  sign-off, closes it.
+- The router's layout closes with +10.4 ps of hold slack at the fast corner
+  (+26.8 ps in release 1.0, +6.2 ps in release 1.1), and +58.2 ps of setup
+  slack at the slow corner on the reset's assertion into APB read data (+140.4
+  ps in release 1.1, when the assertion was not timed and the local port had
+  400 ps on each side).
+- `make test-net-long` and `make perf` were not run on the tree after release
+  1.1. Its changes touch port 0's egress (one more cycle of latency to the
+  user, no change to its rate) and the pins in reset, so the rows of those two
+  targets come from release 1.1 as stated above.
+- The first layout with the reset's assertion timed missed setup at the slow
+  corner by 154 ps (credits and ingress TREADY behind a reset tree of about
+  670 ps) and by 63 ps on inputs behind long hold-repair chains. The credits
+  and ingress TREADY are now gated with the reset at the pins, with the paths
+  through the flops behind them left out of timing (`syn/kz_router_reset.sdc`),
+  and the ports between the project's blocks assume 100 ps of hold instead of
+  40 ps. The reset tree itself is still about 670 ps deep, so any new output
+  that comes through logic behind reset flops will need the same gate.
+- The escape-lane case of a packet cut in egress by a disable is covered by the
+  local interface's unit testbench (`unit_local_if`); the network tests
+  `egress_disable` and `egress_disable_hang` cut it on the adaptive lane only,
+  because the network testbench cannot hold a packet on the escape lane at
+  port 0 without forced recovery.
 - Coverage runs the unit testbenches of seven units and every network test of
   `make test-net` on 4x4x1, and `uniform_3d` on 4x4x4. The unit testbenches of
   the allocator, the input port and the registers are left out, because
@@ -363,11 +407,11 @@ in the team simulator, and from synthesis and layout on ASAP7.
 | Both ends enabled to `link_up` | within TestTime + 128 = 192 cycles, skew at most 8 | 91 to 95 cycles, skew 0 | `make perf-link` (`enable`) |
 | Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack | +31.7 ps (transmit lanes' phase into the transmitter's pick); 14,304 cells, 2,419 registers, 6 register-file macros, 2,633 um2 | `make synth-link` |
 | Formal proofs of the link layer | proved, or bounded with the depth stated | 5 jobs pass: 3 proofs (credit counts of the transmitter, credit pulses of the receiver, CRC Hamming distance of at least 4) and 2 bounded checks (transmitter replay and window bound to 20 cycles, receiver order to 20) | `make formal` |
-| Line and branch coverage of `rtl/linklayer` | at least 90% each | lines 99.0% (936 of 945), branches 98.1% (359 of 366), over the 65 link tests and the unit testbenches `unit_ll_crc` and `unit_ll_rx` in Verilator, with the exclusions of `dv/cov/exclusions.txt`; `kz_ll_ctrl.sv` alone has 94.2% of its branches (114 of 121) | `make coverage` (`coverage_link`) |
+| Line and branch coverage of `rtl/linklayer` | at least 90% each | lines 99.1% (956 of 965), branches 98.2% (374 of 381), over the 69 link tests and the unit testbenches `unit_ll_crc` and `unit_ll_rx` in Verilator, with the exclusions of `dv/cov/exclusions.txt`; `kz_ll_ctrl.sv` alone has 94.4% of its branches (118 of 125) | `make coverage` (`coverage_link`) |
 | Cover points of the link test plan | each hit or listed with a reason | 74 of 75 bins hit, the other listed in `dv/cov/points/link_known.txt` (cannot occur) | `make coverage` (`coverage_link`) |
-| Layout, ASAP7, 533 MHz (1.876 ns), flat, after extraction | no negative setup or hold slack at the slow (WC) and fast (BC) corners, every net routed, no router DRC violation | setup +291.7 ps (WC) and +457.0 ps (BC), hold +41.9 ps (WC) and +19.5 ps (BC), no failing endpoint, 0 unrouted nets, 0 DRC violations | `make pnr-link` |
-| Boundary paths of the layout, worst slack at WC / BC | no negative slack | input to register: setup +291.7 / +457.0 ps, hold +49.0 / +19.5 ps; register to output: setup +893.7 / +1,180.6 ps, hold +208.2 / +96.7 ps; input to output (APB read): setup +362.3 / +726.6 ps, hold +84.7 / +39.6 ps; reset to output: setup +321.4 / +705.6 ps, hold +352.0 / +171.9 ps | `make pnr-link` |
-| Layout size | | 18,577 cells without fill and tap cells (2,419 registers, 6 register-file macros), 3,125 um2, 45% utilization, layout 128 s on four cores | `make pnr-link` |
+| Layout, ASAP7, 533 MHz (1.876 ns), flat, after extraction | no negative setup or hold slack at the slow (WC) and fast (BC) corners, every net routed, no router DRC violation | setup +330.6 ps (WC) and +529.1 ps (BC), hold +31.1 ps (WC) and +20.8 ps (BC), no failing endpoint, 0 unrouted nets, 0 DRC violations | `make pnr-link` |
+| Boundary paths of the layout, worst slack at WC / BC | no negative slack | input to register: setup +334.1 / +529.1 ps, hold +31.1 / +20.8 ps; register to output: setup +900.5 / +1,185.2 ps, hold +176.5 / +50.8 ps; input to output (APB read): setup +395.4 / +741.6 ps, hold +84.4 / +39.5 ps; reset to output: setup +330.6 / +713.0 ps, hold +377.1 / +152.6 ps | `make pnr-link` |
+| Layout size | | 17,809 cells without fill and tap cells (2,419 registers, 6 register-file macros), 3,065 um2, 45% utilization, layout 192 s on four cores | `make pnr-link` |
 | Equivalence of the routed netlist to the RTL, buffer macros compared at their pins | proved, exit 0 | equivalent (exit 0), 6 macros compared at their pins, no unknown value taken as a don't-care | `make pnr-link` |
 | Gate-level tests of the synthesized netlist | one link test with end A as the netlist, every control output known from the first clock in reset | `gate_link` (`link_smoke`, 1,596 flits A to B and 1,617 B to A, nothing lost) and `gate_reset` pass | `make pnr-link` |
 
@@ -375,12 +419,13 @@ The layout is timed as the router's, after extraction with propagated clocks
 and with the reset timed from clock tree synthesis on (`syn/kz_link_reset.sdc`),
 its assertion included: the paths from `rst_ni` through the flops'
 clear-to-output arcs to the outputs are checked at both corners. The worst
-setup path at the slow corner runs from `router_credit_i`, which the router's
-grant logic drives and which arrives 1,300 ps after the edge
-(`syn/kz_link.sdc`), into the transmitter's credit count. The worst hold path at
-the fast corner runs from `router_flit_i` into a transmit buffer macro
-(+19.5 ps). Every output is held to change no sooner than 40 ps after the edge,
-the minimum that every input of the three blocks assumes. `make pnr-link`
+setup path at the slow corner is the reset's assertion into APB read data
+(+330.6 ps); `router_credit_i`, which the router's grant logic drives, arrives
+1,300 ps after the edge (`syn/kz_link.sdc`). The worst hold path at the fast
+corner runs from `phy_rx_i` into a receive hold macro (+20.8 ps). Router-side
+outputs are held to change no sooner than 100 ps after the edge and the
+router-side inputs assume as much, as the router's do; PHY and APB ports keep
+40 ps. `make pnr-link`
 synthesizes with every register storing the value of its source, as the
 equivalence check needs (14,465 cells, +10.8 ps with ideal clocks before any
 repair), and the layout closes it with the margins above.
@@ -419,7 +464,7 @@ testbench. The items below are checks not yet run, limits and weaknesses.
   `formal/linklayer`). Neither converged as a full proof with the buffers at
   their 32 slots, and neither depth reaches the wrap of the 64 sequence
   numbers, which simulation covers (`link_seq_wrap`, the random tests).
-- `kz_ll_ctrl.sv` misses 7 of its 121 branches. Verilator counts no hit on the
+- `kz_ll_ctrl.sv` misses 7 of its 125 branches. Verilator counts no hit on the
   arms of its lane and width functions that only return (lines 87 and 97 to
   100), although every entry to Active runs them. A good configuration set with
   an empty good mask (line 442) and a resume number outside the sent range (line
@@ -501,22 +546,24 @@ model with 10 to 30 cycles of delay, memory models with a mean latency of 100
 cycles), from the router's network testbench with an engine and a memory model
 at every node, and from synthesis on ASAP7. The latency and bandwidth rows were
 measured after the forwarding fix and before the last timing changes (a
-registered resend pick, a split integer adder, two registered planner adders),
-which passed `make test-ar` but were not measured again.
+registered resend pick, a split integer adder, two registered planner adders)
+and before the mends of the current tree, which pass `make test-ar` but were
+not measured again (`make perf-ar` and `make perf` were not run). The rows of
+`make test-net` and `make test-ar` come from the final CI run.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Reduction rate | 128 bits per cycle in each type | one flit per cycle, back to back, in every type and operation (3,000,000 flits checked against the reference arithmetic) | `make test-unit` (`unit_ar_reduce`) |
-| Engine tests | all pass | 57 of 57: every type and operation with special values, rings of 1, 2, 3 and 16, shapes 4x4x1, 1x4x4 and 4x1x4, copy, in place and apart, uneven and empty chunks, back to back, a scattered 7 x 2 x 1 grid, drops, reordering, late and held-back packets, late doorbell, partner behind, stale and ejected packets, every error cause, abort flood and halt, reset of one engine, APB in the first cycle after reset, random mixes | `make test-ar` |
+| Engine tests | all pass | 64 of 64: every type and operation with special values, rings of 1, 2, 3 and 16, shapes 4x4x1, 1x4x4 and 4x1x4, copy, in place and apart, uneven and empty chunks, back to back, a scattered 7 x 2 x 1 grid, drops, reordering, late and held-back packets, late doorbell, partner behind, stale and ejected packets, every error cause, abort flood and halt, reset of one engine, APB in the first cycle after reset, random mixes, and the directed cases of a queued collective after a communicator change, retry counting over replies, sends after a failure, an abort at a halt clear, repeated acks, a ninth beat without TLAST and ready in reset | `make test-ar` |
 | Bus bandwidth, 1 MiB fp32 sum, 16 engines in 4x4, memory latency 100 | at least 11 bytes/cycle/node (set for 4x4x4 routers) | 11.13 bytes/cycle/node on the network model | `make perf-ar` (`ar_perf_bandwidth`) |
 | 256-byte fp32 all-reduce, memory latency 100 | at most 3,000 cycles on 4x4x4 routers | 2,618 cycles on 4x4x4 routers on link models, no probe and no retransmission; 1,693 to 1,889 cycles on 16 engines in 4x4 on the network model | `make perf` (`ar_latency`), `make perf-ar` (`ar_perf_latency`) |
 | All-reduce of every type and operation on 4x4x1 routers, 1 to 513 elements, in place and apart, three at a time from the queue | every node's bits equal to the reference | 9 collectives exact at all 16 nodes, host traffic intact | `make test-net` (`ar_types`) |
-| A link failing at a random cycle during an all-reduce, full firmware loop, 4x4x1 | completes without error with the reference's bits | exact at every node; 77 packets sent again with the fault 800 cycles in, 0 with it later | `make test-net` (`ar_link_fault_early`, `ar_link_fault`, `ar_link_layer_fault` on link layers) |
-| A node dying in mid-collective, 4x4x1 | every survivor halts with the collective's number within the receive timeout plus twice the retry limit times the retransmit time plus 2,000 cycles; the next collective on the live nodes completes | the last survivor halted 8,373 cycles after the death (bound 22,480), every survivor's first-error record names the same collective, and the next collective on a 5 x 3 grid of the 15 live nodes was exact | `make test-net` (`ar_node_death`) |
-| Epoch change with THROTTLE_GAP 20 under a collective and host traffic, ejections forced, 4x4x1 | engine packets ejected are dropped and recovered, a reinjected host packet waits at most one gap and one packet, results exact | 5 engine packets ejected, each counted by the engine and recovered, 149 host packets reinjected, longest wait 21 cycles (bound 31), results exact | `make test-net` (`ar_epoch`) |
-| Host traffic at 0.2 flits/node/cycle during collectives, 4x4x1 | no host packet lost or changed, collectives correct | 14,392 host packets delivered intact, 3 collectives exact | `make test-net` (`ar_host_load`) |
-| Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack | worst setup slack -10.7 ps (seed 0, 22 endpoints in the scheduler's planner and the transmitter's walker), +17.0 ps (seed 1), -35.1 ps (seed 2) | `make synth-ar`, `SYNTH_SEED=1`, `SYNTH_SEED=2` |
-| Cells and area after synthesis | | 105,637 cells (26,127 registers, 26 register-file macros), 19,416 um2 (seed 1, the seed that meets timing) | `make synth-ar` |
+| A link failing at a random cycle during an all-reduce, full firmware loop, 4x4x1 | completes without error with the reference's bits | exact at every node; 74 packets sent again with the fault 800 cycles in, 0 with it later | `make test-net` (`ar_link_fault_early`, `ar_link_fault`, `ar_link_layer_fault` on link layers) |
+| A node dying in mid-collective, 4x4x1 | every survivor halts with the collective's number within the receive timeout plus twice the retry limit times the retransmit time plus 2,000 cycles; the next collective on the live nodes completes | the last survivor halted 8,402 cycles after the death (bound 22,480), every survivor's first-error record names the same collective, and the next collective on a 5 x 3 grid of the 15 live nodes was exact | `make test-net` (`ar_node_death`) |
+| Epoch change with THROTTLE_GAP 20 under a collective and host traffic, ejections forced, 4x4x1 | engine packets ejected are dropped and recovered, a reinjected host packet waits at most one gap and one packet, results exact | 6 engine packets ejected, each counted by the engine and recovered, 157 host packets reinjected, longest wait 20 cycles (bound 31), results exact | `make test-net` (`ar_epoch`) |
+| Host traffic at 0.2 flits/node/cycle during collectives, 4x4x1 | no host packet lost or changed, collectives correct | 9,727 host packets delivered intact, 3 collectives exact | `make test-net` (`ar_host_load`) |
+| Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack | worst setup slack -57.9 ps (seed 0, 53 endpoints, worst from the router's TREADY into the reinjection buffer), -70.0 ps (seed 1, 76 endpoints, worst in the counters); seed 2 not run on the current tree | `make synth-ar`, `SYNTH_SEED=1` |
+| Cells and area after synthesis | | 106,576 cells (26,217 registers, 26 register-file macros), 19,498 um2 (seed 0) | `make synth-ar` |
 | Mutants of the engine | each killed, or proved equivalent | 15 rows drawn: M68, M69, M70, M72, M74 and M80 killed; M71, M73, M76 to M79 and M82 survived; M75 and M81 not run. Only the rows of `ar_host_load` and `ar_regs` run in CI | `make mutants`, the other rows run by hand |
 
 ### Known issues of the all-reduce engine
@@ -524,13 +571,15 @@ which passed `make test-ar` but were not measured again.
 The engine is built complete and passes its tests, but it is not yet closed:
 coverage, formal proofs, layout and the rest of its mutants are still to do.
 
-- Synthesis misses 533 MHz by 10.7 ps at seed 0 and 35.1 ps at seed 2 with ideal
-  clocks, and meets it with 17.0 ps at seed 1 (`make synth-ar`). The failing
-  paths move between the scheduler's planner, the transmitter's walker, the
-  counters and the combine path from seed to seed, because synthesis builds
-  ripple-carry adders wherever its estimate shows spare time. Two rounds of
-  fixes took the worst path from -113 ps to these figures. No layout has been
-  run.
+- Synthesis misses 533 MHz by 57.9 ps at seed 0 and 70.0 ps at seed 1 with
+  ideal clocks (`make synth-ar` on the current tree; before the mends of this
+  tree -10.7, +17.0 and -35.1 ps at seeds 0 to 2). The failing paths move
+  between the counters, the transmitter's read address, the scheduler's planner
+  and the combine path from seed to seed, because synthesis builds ripple-carry
+  adders wherever its estimate shows spare time. At seed 0 the worst path runs from the router's ingress
+  TREADY, which the local-port budget shared with the router delivers 1,300 ps
+  after the edge, into the reinjection buffer: the 576 ps left to the engine
+  there are 58 ps short. No layout has been run.
 - Eight of the 15 engine mutant rows survive their test or were not run: M71
   (copy address carry, no copy test on an address whose piece bits are all
   ones), M73 (the combine path's start flag reset), M76 (a forward queue flush
@@ -555,7 +604,24 @@ coverage, formal proofs, layout and the rest of its mutants are still to do.
 - The engine testbench builds at most 16 engines, so the 7 x 9 x 1 grid runs as
   7 x 2 x 1 on scattered node numbers.
 - An abort packet that reaches the scheduler in the same cycle as a halt clear
-  is relayed but does not halt the engine.
+  is relayed and remembered but does not halt the engine.
+- A probe expiry in the same cycle as an answer or new data from the
+  predecessor still counts toward the probe limit, while the transmitter counts
+  an ack or wait in its expiry's own cycle as a reply. The specification's
+  table of coinciding events names only the transmitter's case. This was found
+  by reading the receiver, not by a test.
+- `ar_fail_no_send` catches the engine from before its mend of sends after the
+  retry limit only through the engine's own assertion
+  (`a_no_sends_while_failed`, on 7 of 41 seeds, seed 6 among them), not through
+  the testbench's port check: what the old engine sent late either never
+  reached the router or looked like the one packet the specification allows
+  from the output stage.
+- The engine has not been laid out, so its reset-to-output paths and the local
+  port budgets it shares with the router are checked in synthesis only, with
+  an ideal reset net. Router ingress TUSER comes through the source choice
+  (+190 ps from the reset in synthesis); the router's own reset tree took
+  about 670 ps in layout, so the engine will likely need the router's reset
+  gate or a registered output there.
 - The receiver drops a one-shot answer (whole-phase ack, wait, probe answer or
   abort answer) when its control register is still full. Senders recover by
   their timers, so this costs time, not correctness.
