@@ -392,8 +392,8 @@ minus the number of early packets held (see below), so the sender never has more
 packets in flight than the buffer can take. The bitmap shows the stored packets
 above the count. An ack is sent when the count or bitmap has changed and
 ``ACK_COALESCE`` cycles have passed since the stream's last ack (at once when
-``ACK_COALESCE`` is 0, and for a phase's first ack since the opening of the
-phase), and at once when a duplicate arrives, when the phase's
+``ACK_COALESCE`` is 0; for a phase's first ack the cycles count from the opening
+of the phase), and at once when a duplicate arrives, when the phase's
 last packet is stored, and when a phase opens with early packets already held,
 so that a waiting sender resumes without its timer.
 

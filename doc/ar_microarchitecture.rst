@@ -900,9 +900,29 @@ results from being read back at all.
 Timing
 ------
 
-``syn/kz_ar.sdc`` constrains the engine at 1,876 ps (533 MHz) with 400 ps of
-input and output delay on every port but the clock and reset, the router's
-budgets. The RTL was shaped for that clock in these places.
+``syn/kz_ar.sdc`` constrains the engine at 1,876 ps (533 MHz). The router's
+local port is split with the router, as the table gives, and every other port
+but the clock and reset has 400 ps of input and output delay. The minimum delays
+are 100 ps on the ports toward the router and 40 ps on the others.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Signal
+     - Budget
+   * - ``rtr_in_req_o`` TVALID, TLAST and TUSER
+     - valid by 900 ps
+   * - ``rtr_in_req_o`` TDATA
+     - valid by 1,300 ps
+   * - ``rtr_in_rsp_i`` TREADY
+     - arrives at 1,300 ps
+   * - ``rtr_out_req_i``
+     - arrives at 400 ps
+   * - ``rtr_out_rsp_o`` TREADY
+     - valid by 900 ps
+
+The RTL was shaped for that clock in these places.
 
 * Every control decision of the transmitter works on registers: the oldest
   resend mark is registered and an expiry's marks are set a cycle late,
@@ -934,8 +954,9 @@ budgets. The RTL was shaped for that clock in these places.
 Three paths go from inputs to outputs without a register: the egress class from
 ``rtr_out_req_i`` into ``rtr_out_rsp_o.tready``, the ingress buffer choice from
 ``host_in_req_i`` into ``host_in_rsp_o.tready``, and the APB read data from
-``apb_req_i.paddr`` into ``apb_rsp_o``. Each has the 1,076 ps left between the
-two port budgets.
+``apb_req_i.paddr`` into ``apb_rsp_o``. The egress class path has the 500 ps
+between the router's request at 400 ps and TREADY by 900 ps, and the other two
+have the 1,076 ps left between two 400 ps budgets.
 
 Assertions
 ----------

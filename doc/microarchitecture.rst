@@ -170,7 +170,7 @@ packet in the same input lane has had its route computed while the previous one
 was buffered. Back-to-back packets on one lane, one-flit packets included,
 therefore leave at one flit per cycle.
 
-The local port adds two stages at each end. An AXI4-Stream beat accepted in
+The local port adds two stages at ingress and three at egress. An AXI4-Stream beat accepted in
 cycle *a* is checked in cycle *a*\ +1 and reaches port 0's input in cycle
 *a*\ +2. A one-flit packet in port 0's output register in cycle *t* is shown on
 the egress stream in cycle *t*\ +3, behind egress's own output register. A
