@@ -306,7 +306,7 @@ module kz_ar_tx_window
   always_comb begin
     for (int unsigned slot = 0; slot < Window; slot++) begin
       dist_t offset;
-      offset = dist_t'(slot_t'(slot) - ack_slot);
+      offset = dist_t'(slot_t'(slot_t'(slot) - ack_slot));
       freed_mask[slot] = progress && near_t'(offset) < advance;
       sent_mask[slot] = offset < unacked_sent;
       resend_mask[slot] = sent_mask[slot] && (offset == '0 ||
