@@ -32,7 +32,8 @@ Verilator binary of 16 engines, built with line and user coverage.
      - takes whole packets from each engine's router ingress, fills in the
        source as the router would, and delivers them to the destination's
        egress after 10 to 30 cycles, in order per destination unless told
-       otherwise. Per test it drops engine packets at a given rate, reorders
+       otherwise. Per test it drops engine packets at a given rate or loses
+       the first send of chosen data packets, reorders
        them with delays up to 300 cycles, delivers packets of chosen kinds late (hundreds to thousands of cycles), ejects engine or host packets back out of the
        sender's egress with ``reinject`` and a cause, cuts off a dead node in
        both directions, and replays recorded packets of an old collective.
@@ -496,6 +497,15 @@ fault's outcome. Halt clear must clear ``ERR_INFO.valid``, and after a new
      - an engine reset in mid-collective with 32 reads and 16 writes
        outstanding, with the reset checks above
      - Reset
+   * - ``ar_retx_wrap``
+     - 2
+     - a ring of two, a 4,096 fp32 sum with ``RETX_TIME`` 1,500,
+       ``ACK_COALESCE`` 0 and 20 cycles of network delay, run four times from
+       reset. The network loses the first send of packets 14 to 17, 1 and 16,
+       30 to 33, or 32 to 35 of engine 0's phase-0 stream, and the walk of the
+       first expiry must send each again, oldest first, within half a period
+       of its first resend and with no resend after it.
+     - Waits, retransmission and probes
 
 Random mixes
 ~~~~~~~~~~~~

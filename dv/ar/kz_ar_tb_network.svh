@@ -22,6 +22,10 @@ class kz_ar_tb_network;
   int unsigned eject_host_permille = 0;
   int unsigned ingress_ready_percent = 100;
 
+  // Data packets to lose on their first send, by stream and sequence number. A loss is spent by
+  // the send it takes, so the packet sent again gets through.
+  bit          lose_first[int unsigned][int unsigned];
+
   // A dead node neither sends nor receives, as when the router drops at a dead destination. A
   // muted one takes its packets and answers nothing.
   bit          dead[MaxEngines];
@@ -232,6 +236,11 @@ class kz_ar_tb_network;
       dropped_dead++;
       return;
     end
+    if (packet.engine() && packet.kind() == KindData && lose_planned(e, packet)) begin
+      dropped++;
+      $display("cycle %0d: %s lost on its first send", now(), packet.describe());
+      return;
+    end
     if (packet.engine() && drop_permille != 0 && drop_kinds[packet.kind()] &&
         $urandom_range(999, 0) < drop_permille) begin
       dropped++;
@@ -267,6 +276,18 @@ class kz_ar_tb_network;
       return;
     end
     schedule(index_of[dest], packet, delay());
+  endfunction
+
+  function void lose_first_send(int e, int unsigned coll, int unsigned phase, int unsigned seq);
+    lose_first[stream_key(e, coll, phase)][seq] = 1;
+  endfunction
+
+  function bit lose_planned(int e, kz_ar_tb_packet packet);
+    int unsigned key = stream_key(e, packet.coll(), packet.phase());
+    int unsigned seq = packet.data_fields().seq;
+    if (!lose_first.exists(key) || !lose_first[key].exists(seq)) return 0;
+    lose_first[key].delete(seq);
+    return 1;
   endfunction
 
   function int unsigned delay();

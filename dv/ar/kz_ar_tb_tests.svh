@@ -27,7 +27,7 @@ class kz_ar_tb_tests;
       "ar_random_1", "ar_random_2", "ar_random_3", "ar_random_4", "ar_random_5", "ar_random_6",
       "ar_drop_heavy", "ar_late_wait", "ar_host_load", "ar_backpressure", "ar_perf_bandwidth", "ar_perf_latency",
       "ar_comm_queue", "ar_retry_reply", "ar_fail_no_send", "ar_relay_halt_clear", "ar_ack_repeat",
-      "ar_host_ninth_beat", "ar_reset_ready":
+      "ar_host_ninth_beat", "ar_reset_ready", "ar_retx_wrap":
         return 1;
       default: return 0;
     endcase
@@ -107,6 +107,7 @@ class kz_ar_tb_tests;
       "ar_ack_repeat": ack_repeat();
       "ar_host_ninth_beat": host_ninth_beat();
       "ar_reset_ready": reset_ready();
+      "ar_retx_wrap": retx_wrap();
       default: begin
         tb_error($sformatf("unknown test %s", name));
         return;
@@ -1498,5 +1499,102 @@ class kz_ar_tb_tests;
     env.wait_coll(coll, CollLimit);
     check_halted(comm, coll.number, victim);
     recover(comm, coll.number + 1, victim);
+  endtask
+
+  // Packets of engine 0's phase-0 stream lost on their first send in a ring of two, with the
+  // successor storing the rest and acking each at once. The walk of the first expiry must send
+  // every lost packet again, oldest first, whether or not the losses straddle a multiple of 16
+  // above the acknowledged count.
+  task retx_wrap();
+    if (!need(2, "retransmission past the slot wrap")) return;
+    env.retx_time = 1500;
+    env.retry_limit = 30;
+    env.ack_coalesce = 0;
+    env.network.delay_min = 20;
+    env.network.delay_max = 20;
+    env.required.push_back(CntRetransmit);
+    retx_wrap_case("lose 14 to 17", '{14, 15, 16, 17});
+    retx_wrap_case("lose 1 and 16", '{1, 16});
+    retx_wrap_case("lose 30 to 33", '{30, 31, 32, 33});
+    retx_wrap_case("lose 32 to 35, no wrap", '{32, 33, 34, 35});
+  endtask
+
+  task retx_wrap_case(string name, int unsigned lost[$]);
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll coll;
+    kz_ar_tb_packet found[$];
+    int unsigned bursts[$];
+    bit sent[int unsigned];
+    int unsigned resend_seq[$];
+    int unsigned resend_at[$];
+    int unsigned resent_at[int unsigned];
+    int unsigned walk[$];
+    int unsigned walk_bound;
+    int unsigned key;
+    string late = "";
+    string times = "";
+
+    env.reset_all();
+    env.network.log.delete();
+    env.network.keep_log = 1;
+    comm = env.make_comm(2, 1, 1, first_engines, $urandom_range(65535, 0));
+    env.form(comm);
+    coll = env.make_coll(comm, 4096, TypeFp32, OpSum, name);
+    key = env.network.stream_key(0, coll.number, 0);
+    foreach (lost[i]) env.network.lose_first_send(0, coll.number, 0, lost[i]);
+    env.post_all(coll);
+    env.wait_coll(coll, CollLimit, name);
+    env.network.keep_log = 0;
+
+    if (env.network.lose_first.exists(key) && env.network.lose_first[key].size() != 0)
+      tb_error($sformatf("%s: %0d planned losses never met their packet, so the case missed its purpose", name,
+                         env.network.lose_first[key].size()));
+    env.network.lose_first.delete(key);
+
+    // Sends again of the stream, in the order the router took them
+    logged(0, KindData, coll.number, found);
+    foreach (found[i]) begin
+      int unsigned seq;
+      if (found[i].phase() != 0) continue;
+      seq = found[i].data_fields().seq;
+      if (sent.exists(seq)) begin
+        resend_seq.push_back(seq);
+        resend_at.push_back(found[i].taken_at);
+        if (!resent_at.exists(seq)) resent_at[seq] = found[i].taken_at;
+      end
+      sent[seq] = 1;
+    end
+    retransmissions(0, coll.number, env.retx_time, bursts);
+    foreach (resend_seq[i]) times = {times, $sformatf(" %0d in %0d", resend_seq[i], resend_at[i])};
+    $display("%s: engine 0 sent packets of its phase-0 stream again:%s. Bursts of resends: %0d", name, times,
+             bursts.size());
+    if (resend_seq.size() == 0) begin
+      tb_error($sformatf("%s: engine 0 sent no packet of its phase-0 stream again", name));
+      return;
+    end
+
+    // Each resend of the walk reads memory, and they leave up to a memory latency apart. Half a
+    // period holds a walk of four and ends long before the next expiry could come.
+    walk_bound = resend_at[0] + env.retx_time / 2;
+    foreach (resend_seq[i]) if (resend_at[i] <= walk_bound) walk.push_back(resend_seq[i]);
+    foreach (lost[i]) begin
+      if (!resent_at.exists(lost[i])) late = {late, $sformatf(" %0d (never)", lost[i])};
+      else if (resent_at[lost[i]] > walk_bound)
+        late = {late, $sformatf(" %0d (sent again %0d cycles after the first resend)", lost[i],
+                                resent_at[lost[i]] - resend_at[0])};
+    end
+    if (late != "")
+      tb_error($sformatf("%s: the walk of the first expiry, from cycle %0d, left out lost packets%s", name,
+                         resend_at[0], late));
+    foreach (walk[i]) begin
+      if (!(walk[i] inside {lost}))
+        tb_error($sformatf("%s: packet %0d sent again in the walk, though the successor had it", name, walk[i]));
+      if (i > 0 && walk[i] <= walk[i-1])
+        tb_error($sformatf("%s: packet %0d sent again after packet %0d in the walk, not oldest first", name,
+                           walk[i], walk[i-1]));
+    end
+    if (bursts.size() != 1)
+      tb_error($sformatf("%s: engine 0 sent packets again in %0d bursts, expected only the walk of the first expiry",
+                         name, bursts.size()));
   endtask
 endclass
