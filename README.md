@@ -554,7 +554,7 @@ not measured again (`make perf-ar` and `make perf` were not run). The rows of
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Reduction rate | 128 bits per cycle in each type | one flit per cycle, back to back, in every type and operation (3,000,000 flits checked against the reference arithmetic) | `make test-unit` (`unit_ar_reduce`) |
-| Engine tests | all pass | 64 of 64: every type and operation with special values, rings of 1, 2, 3 and 16, shapes 4x4x1, 1x4x4 and 4x1x4, copy, in place and apart, uneven and empty chunks, back to back, a scattered 7 x 2 x 1 grid, drops, reordering, late and held-back packets, late doorbell, partner behind, stale and ejected packets, every error cause, abort flood and halt, reset of one engine, APB in the first cycle after reset, random mixes, and the directed cases of a queued collective after a communicator change, retry counting over replies, sends after a failure, an abort at a halt clear, repeated acks, a ninth beat without TLAST and ready in reset | `make test-ar` |
+| Engine tests | all pass | 65 of 65: every type and operation with special values, rings of 1, 2, 3 and 16, shapes 4x4x1, 1x4x4 and 4x1x4, copy, in place and apart, uneven and empty chunks, back to back, a scattered 7 x 2 x 1 grid, drops, reordering, late and held-back packets, late doorbell, partner behind, stale and ejected packets, every error cause, abort flood and halt, reset of one engine, APB in the first cycle after reset, random mixes, and the directed cases of a queued collective after a communicator change, retry counting over replies, sends after a failure, an abort at a halt clear, repeated acks, a ninth beat without TLAST, ready in reset and packets lost past the window's slot wrap | `make test-ar` |
 | Bus bandwidth, 1 MiB fp32 sum, 16 engines in 4x4, memory latency 100 | at least 11 bytes/cycle/node (set for 4x4x4 routers) | 11.13 bytes/cycle/node on the network model | `make perf-ar` (`ar_perf_bandwidth`) |
 | 256-byte fp32 all-reduce, memory latency 100 | at most 3,000 cycles on 4x4x4 routers | 2,618 cycles on 4x4x4 routers on link models, no probe and no retransmission; 1,693 to 1,889 cycles on 16 engines in 4x4 on the network model | `make perf` (`ar_latency`), `make perf-ar` (`ar_perf_latency`) |
 | All-reduce of every type and operation on 4x4x1 routers, 1 to 513 elements, in place and apart, three at a time from the queue | every node's bits equal to the reference | 9 collectives exact at all 16 nodes, host traffic intact | `make test-net` (`ar_types`) |
@@ -562,8 +562,8 @@ not measured again (`make perf-ar` and `make perf` were not run). The rows of
 | A node dying in mid-collective, 4x4x1 | every survivor halts with the collective's number within the receive timeout plus twice the retry limit times the retransmit time plus 2,000 cycles; the next collective on the live nodes completes | the last survivor halted 8,402 cycles after the death (bound 22,480), every survivor's first-error record names the same collective, and the next collective on a 5 x 3 grid of the 15 live nodes was exact | `make test-net` (`ar_node_death`) |
 | Epoch change with THROTTLE_GAP 20 under a collective and host traffic, ejections forced, 4x4x1 | engine packets ejected are dropped and recovered, a reinjected host packet waits at most one gap and one packet, results exact | 6 engine packets ejected, each counted by the engine and recovered, 157 host packets reinjected, longest wait 20 cycles (bound 31), results exact | `make test-net` (`ar_epoch`) |
 | Host traffic at 0.2 flits/node/cycle during collectives, 4x4x1 | no host packet lost or changed, collectives correct | 9,727 host packets delivered intact, 3 collectives exact | `make test-net` (`ar_host_load`) |
-| Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack | worst setup slack -57.9 ps (seed 0, 53 endpoints, worst from the router's TREADY into the reinjection buffer), -70.0 ps (seed 1, 76 endpoints, worst in the counters); seed 2 not run on the current tree | `make synth-ar`, `SYNTH_SEED=1` |
-| Cells and area after synthesis | | 106,576 cells (26,217 registers, 26 register-file macros), 19,498 um2 (seed 0) | `make synth-ar` |
+| Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack | worst setup slack -124.7 ps (seed 0, 37 endpoints), -69.7 ps (seed 1, 2 endpoints), -209.1 ps (seed 2, 39 endpoints); the worst path at seeds 0 and 2 is the transmitter's read address (36 cells from the issue register), at seed 1 the router's TREADY into the reinjection buffer | `make synth-ar`, `SYNTH_SEED=1`, `SYNTH_SEED=2` |
+| Cells and area after synthesis | | 106,151 cells (26,142 registers, 26 register-file macros), 19,442 um2 (seed 0) | `make synth-ar` |
 | Mutants of the engine | each killed, or proved equivalent | 15 rows drawn: M68, M69, M70, M72, M74 and M80 killed; M71, M73, M76 to M79 and M82 survived; M75 and M81 not run. Only the rows of `ar_host_load` and `ar_regs` run in CI | `make mutants`, the other rows run by hand |
 
 ### Known issues of the all-reduce engine
@@ -571,15 +571,16 @@ not measured again (`make perf-ar` and `make perf` were not run). The rows of
 The engine is built complete and passes its tests, but it is not yet closed:
 coverage, formal proofs, layout and the rest of its mutants are still to do.
 
-- Synthesis misses 533 MHz by 57.9 ps at seed 0 and 70.0 ps at seed 1 with
-  ideal clocks (`make synth-ar` on the current tree; before the mends of this
-  tree -10.7, +17.0 and -35.1 ps at seeds 0 to 2). The failing paths move
-  between the counters, the transmitter's read address, the scheduler's planner
-  and the combine path from seed to seed, because synthesis builds ripple-carry
-  adders wherever its estimate shows spare time. At seed 0 the worst path runs from the router's ingress
-  TREADY, which the local-port budget shared with the router delivers 1,300 ps
-  after the edge, into the reinjection buffer: the 576 ps left to the engine
-  there are 58 ps short. No layout has been run.
+- Synthesis misses 533 MHz by 124.7 ps at seed 0, 69.7 ps at seed 1 and
+  209.1 ps at seed 2 with ideal clocks (`make synth-ar` on the current tree).
+  The failing paths move between the counters, the transmitter's read address,
+  the scheduler's planner and the combine path from seed to seed, because
+  synthesis builds ripple-carry adders wherever its estimate shows spare time.
+  At seeds 0 and 2 the worst path is the transmitter's read address, 36 cells
+  from the issue register. At seed 1 it runs from the router's ingress TREADY,
+  which the local-port budget shared with the router delivers 1,300 ps after
+  the edge, into the reinjection buffer: the 576 ps left to the engine there
+  are 70 ps short. No layout has been run.
 - Eight of the 15 engine mutant rows survive their test or were not run: M71
   (copy address carry, no copy test on an address whose piece bits are all
   ones), M73 (the combine path's start flag reset), M76 (a forward queue flush
