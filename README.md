@@ -224,14 +224,14 @@ CI (`.ci/run`, which calls `make ci`) runs lint and the synthesis lint on the
 three router builds, the link layer and the all-reduce engine, the unit
 testbenches, every test of `make test-net` (the router's, the link-layer
 builds' and the engine builds' on 4x4x1), the 69 link tests of `make
-test-link` and the 64 engine tests of `make test-ar` in the simulator, the
+test-link` and the 65 engine tests of `make test-ar` in the simulator, the
 router's network tests, the link tests and the unit testbenches in Verilator
 for coverage, the formal jobs and the mutants. On a clean clone of the tree
-before the last README and document commits it took 48 minutes 6 seconds
-(2,886 s) on eight cores, with synthesis of the engine running beside it for
-part of the time, over the half hour aimed at: the engine's network tests on
-4x4x1 take three to five minutes each and run last. Its summary counted 387
-results passed and none failed.
+before the last README commits it took 36 minutes 14 seconds (2,174 s) on
+eight cores, with synthesis of the engine running beside it for the first ten
+minutes, over the half hour aimed at: the engine's network tests on 4x4x1 take
+three to five minutes each and run last. Its summary counted 388 results
+passed and none failed.
 
 ## Known issues
 
