@@ -1022,20 +1022,29 @@ class kz_ar_tb_tests;
     tb_error($sformatf("engine %0d sent no data packet of collective %0d within %0d cycles", e, coll, limit));
   endtask
 
-  // Data packets sent again, grouped into bursts that start more than half a period apart
-  function void retransmissions(int e, int unsigned coll, int unsigned period, ref int unsigned bursts[$]);
+  // Logged data packets of a collective from an engine that repeat an earlier send, in the order
+  // the router took them
+  function void resent(int e, int unsigned coll, ref kz_ar_tb_packet again[$]);
     kz_ar_tb_packet found[$];
     bit sent[int unsigned];
-    int unsigned last = 0;
-    bursts.delete();
+    again.delete();
     logged(e, KindData, coll, found);
     foreach (found[i]) begin
       int unsigned key = (found[i].phase() << 24) | found[i].data_fields().seq;
-      if (sent.exists(key)) begin
-        if (bursts.size() == 0 || found[i].taken_at > last + period / 2) bursts.push_back(found[i].taken_at);
-        last = found[i].taken_at;
-      end
+      if (sent.exists(key)) again.push_back(found[i]);
       sent[key] = 1;
+    end
+  endfunction
+
+  // Data packets sent again, grouped into bursts that start more than half a period apart
+  function void retransmissions(int e, int unsigned coll, int unsigned period, ref int unsigned bursts[$]);
+    kz_ar_tb_packet again[$];
+    int unsigned last = 0;
+    bursts.delete();
+    resent(e, coll, again);
+    foreach (again[i]) begin
+      if (bursts.size() == 0 || again[i].taken_at > last + period / 2) bursts.push_back(again[i].taken_at);
+      last = again[i].taken_at;
     end
   endfunction
 
@@ -1522,9 +1531,8 @@ class kz_ar_tb_tests;
   task retx_wrap_case(string name, int unsigned lost[$]);
     kz_ar_tb_comm comm;
     kz_ar_tb_coll coll;
-    kz_ar_tb_packet found[$];
+    kz_ar_tb_packet again[$];
     int unsigned bursts[$];
-    bit sent[int unsigned];
     int unsigned resend_seq[$];
     int unsigned resend_at[$];
     int unsigned resent_at[int unsigned];
@@ -1552,17 +1560,13 @@ class kz_ar_tb_tests;
     env.network.lose_first.delete(key);
 
     // Sends again of the stream, in the order the router took them
-    logged(0, KindData, coll.number, found);
-    foreach (found[i]) begin
-      int unsigned seq;
-      if (found[i].phase() != 0) continue;
-      seq = found[i].data_fields().seq;
-      if (sent.exists(seq)) begin
-        resend_seq.push_back(seq);
-        resend_at.push_back(found[i].taken_at);
-        if (!resent_at.exists(seq)) resent_at[seq] = found[i].taken_at;
-      end
-      sent[seq] = 1;
+    resent(0, coll.number, again);
+    foreach (again[i]) begin
+      int unsigned seq = again[i].data_fields().seq;
+      if (again[i].phase() != 0) continue;
+      resend_seq.push_back(seq);
+      resend_at.push_back(again[i].taken_at);
+      if (!resent_at.exists(seq)) resent_at[seq] = again[i].taken_at;
     end
     retransmissions(0, coll.number, env.retx_time, bursts);
     foreach (resend_seq[i]) times = {times, $sformatf(" %0d in %0d", resend_seq[i], resend_at[i])};
