@@ -271,6 +271,17 @@ Rings, shapes and layouts
        placed on engines in shuffled order, a fp32 sum of 5,000 and a bf16
        maximum of 333 in place
      - A7
+   * - ``ar_addr_carry``
+     - 4
+     - 92 sums of 77 to 1,023 elements in int32, fp32 and bf16, one at a
+       time, on 1 x 1 x 1, rings of 2 to 4 and 2 x 2 x 1, five of them in
+       place. A buffer starts one or more pieces below a multiple of 2^k and
+       ends above it, and on every shape each k from 12 to 47 is crossed by a
+       source and by a destination. A copy goes from address 0 to a buffer
+       that ends at 2^48. Sixteen of the sums on rings and the grid run with
+       router ingress ready on 30% of cycles. Every read must fall in the
+       running collective's source or destination.
+     - Memory use
 
 Transport
 ~~~~~~~~~

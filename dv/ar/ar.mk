@@ -41,6 +41,7 @@ $(eval $(call ar_test,uneven,3,22,))
 $(eval $(call ar_test,empty_chunks,16,23,))
 $(eval $(call ar_test,back_to_back,4,24,))
 $(eval $(call ar_test,grid_scattered,16,25,))
+$(eval $(call ar_test,addr_carry,4,64,))
 
 # Transport
 $(eval $(call ar_test,drop,8,30,))
@@ -92,7 +93,7 @@ $(eval $(call ar_test,random_6,16,106,))
 
 AR_TESTS := smoke int32_sum int32_max int32_min fp32_sum fp32_max fp32_min bf16_sum bf16_max bf16_min \
   ring_1 ring_2 ring_3 ring_16 shape_4x4x1 shape_1x4x4 shape_4x1x4 copy copy_in_place in_place apart \
-  uneven empty_chunks back_to_back grid_scattered drop reorder late transport_mix late_doorbell \
+  uneven empty_chunks back_to_back grid_scattered addr_carry drop reorder late transport_mix late_doorbell \
   partner_behind stale ejected drop_heavy late_wait host_load backpressure err_retry err_probe \
   err_memory_read err_memory_write err_descriptor err_firmware err_firmware_first err_firmware_idle \
   err_flood_halt reset_one apb_first_cycle regs irq host_coll_bit \

@@ -28,6 +28,11 @@ class kz_ar_tb_env;
   int unsigned slot = 0;
   int unsigned coll_count = 0;
 
+  // Addresses a test chooses for the next collective, by engine, in place of the slot's. The next
+  // make_coll takes them and clears both lists.
+  bit [47:0] place_src[int];
+  bit [47:0] place_dst[int];
+
   function new(int engines);
     this.engines = engines;
     scoreboard = new();
@@ -223,14 +228,19 @@ class kz_ar_tb_env;
       bit [47:0] base = 48'h12_0000_0000 + 48'(slot) * 48'h400_0000;
       coll.src[e] = base + 128 * $urandom_range(511, 0);
       coll.dst[e] = in_place ? coll.src[e] : base + 48'h200_0000 + 128 * $urandom_range(511, 0);
+      if (place_src.exists(e)) coll.src[e] = place_src[e];
+      if (in_place) coll.dst[e] = coll.src[e];
+      else if (place_dst.exists(e)) coll.dst[e] = place_dst[e];
       coll.inputs[e] = new();
       fill(dtype, count, special_percent, coll.inputs[e].data);
       memory[e].write_bytes(coll.src[e], coll.inputs[e].data);
-      memory[e].allow(coll.dst[e], coll.dst[e] + coll.bytes());
+      memory[e].allow(coll.dst[e], 49'(coll.dst[e]) + coll.bytes());
       model.set_input(r, coll.inputs[e].data);
       coll.allowed[e] = cause_bit(CauseNone);
     end
     slot = (slot + 1) % 64;
+    place_src.delete();
+    place_dst.delete();
 
     model.run(dtype, op, count, in_place);
     if (model.model_errors != 0) tb_error($sformatf("reference model reports %0d errors", model.model_errors));

@@ -10,15 +10,17 @@ class kz_ar_tb_burst;
   bit [31:0]   strb[$];
   int unsigned beat;
 
+  // Ends are taken at 49 bits, so a burst that ends at the top of the space still overlaps
   function bit overlaps(bit [47:0] other_addr, int unsigned other_beats);
-    return addr < other_addr + 32 * other_beats && other_addr < addr + 32 * beats;
+    return addr < 49'(other_addr) + 32 * other_beats && other_addr < 49'(addr) + 32 * beats;
   endfunction
 endclass
 
 class kz_ar_tb_memory;
+  // The end of a range is exclusive and can be 2^48
   typedef struct {
     bit [47:0] low;
-    bit [47:0] high;
+    bit [48:0] high;
   } range_t;
 
   virtual kz_ar_tb_node_if vif;
@@ -42,6 +44,11 @@ class kz_ar_tb_memory;
 
   // Bytes the engine may write: the destination ranges of the collectives posted here
   range_t      allowed[$];
+
+  // Addresses of the bursts accepted while a test keeps them
+  bit            keep_log;
+  bit [47:0]     read_log[$];
+  bit [47:0]     write_log[$];
 
   // Transactions
   kz_ar_tb_burst reads[$];
@@ -100,14 +107,14 @@ class kz_ar_tb_memory;
     end
   endfunction
 
-  function void allow(bit [47:0] low, bit [47:0] high);
+  function void allow(bit [47:0] low, bit [48:0] high);
     range_t range;
     range.low = low;
     range.high = high;
     allowed.push_back(range);
   endfunction
 
-  function void disallow(bit [47:0] low, bit [47:0] high);
+  function void disallow(bit [47:0] low, bit [48:0] high);
     foreach (allowed[i])
       if (allowed[i].low == low && allowed[i].high == high) begin
         allowed.delete(i);
@@ -115,7 +122,7 @@ class kz_ar_tb_memory;
       end
   endfunction
 
-  function void error_range(bit [47:0] low, bit [47:0] high);
+  function void error_range(bit [47:0] low, bit [48:0] high);
     range_t range;
     range.low = low;
     range.high = high;
@@ -135,7 +142,7 @@ class kz_ar_tb_memory;
 
   function bit in_error_range(bit [47:0] addr, int unsigned beats);
     foreach (error_ranges[i])
-      if (addr < error_ranges[i].high && error_ranges[i].low < addr + 32 * beats) return 1;
+      if (addr < error_ranges[i].high && error_ranges[i].low < 49'(addr) + 32 * beats) return 1;
     return 0;
   endfunction
 
@@ -225,6 +232,7 @@ class kz_ar_tb_memory;
     burst.accepted_at = now();
     burst.ready_at = now() + latency();
     read_count++;
+    if (keep_log) read_log.push_back(burst.addr);
     burst.error = in_error_range(burst.addr, burst.beats) || read_count == read_error_at;
     if (burst.error) errors_given++;
     foreach (write_addr[i])
@@ -263,6 +271,7 @@ class kz_ar_tb_memory;
     burst.beats = aw.len + 1;
     burst.accepted_at = now();
     write_count++;
+    if (keep_log) write_log.push_back(burst.addr);
     burst.error = in_error_range(burst.addr, burst.beats) || write_count == write_error_at;
     if (burst.error) errors_given++;
     foreach (reads[i])

@@ -96,7 +96,7 @@ class kz_ar_tb_scoreboard;
       coll.failures++;
     end
     if (record.cause == CauseNone && coll.check_data) check_result(engine, coll);
-    memory[engine].disallow(coll.dst[engine], coll.dst[engine] + coll.bytes());
+    memory[engine].disallow(coll.dst[engine], 49'(coll.dst[engine]) + coll.bytes());
     $display("cycle %0d: engine %0d completed %s: %s", cycle, engine, coll.describe(), record.cause.name());
     if (coll.complete()) finish_coll(coll);
   endfunction

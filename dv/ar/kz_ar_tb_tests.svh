@@ -10,6 +10,16 @@ class kz_ar_tb_tests;
   localparam int unsigned CollLimit = 400000;
   localparam int unsigned FormGap = 20;
 
+  // Address carries: the boundaries a source (0) and a destination (1) of the current shape have
+  // still to cross, and the buffers that crossed each boundary, by "k shape"
+  localparam int unsigned CarryLow = 12;
+  localparam int unsigned CarryHigh = 47;
+  int unsigned carry_todo[2][$];
+  int unsigned carry_hits[2][string];
+  string       carry_shapes[$];
+  int unsigned carry_runs;
+  int unsigned carry_dst_reads_above;
+
   function new(kz_ar_tb_env env);
     this.env = env;
   endfunction
@@ -27,7 +37,7 @@ class kz_ar_tb_tests;
       "ar_random_1", "ar_random_2", "ar_random_3", "ar_random_4", "ar_random_5", "ar_random_6",
       "ar_drop_heavy", "ar_late_wait", "ar_host_load", "ar_backpressure", "ar_perf_bandwidth", "ar_perf_latency",
       "ar_comm_queue", "ar_retry_reply", "ar_fail_no_send", "ar_relay_halt_clear", "ar_ack_repeat",
-      "ar_host_ninth_beat", "ar_reset_ready", "ar_retx_wrap":
+      "ar_host_ninth_beat", "ar_reset_ready", "ar_retx_wrap", "ar_addr_carry":
         return 1;
       default: return 0;
     endcase
@@ -66,6 +76,7 @@ class kz_ar_tb_tests;
       "ar_empty_chunks": empty_chunks();
       "ar_back_to_back": back_to_back();
       "ar_grid_scattered": grid_scattered();
+      "ar_addr_carry": addr_carry();
       "ar_drop": transport(20, 0, 0, 0);
       "ar_reorder": transport(0, 1, 0, 0);
       "ar_late": transport(0, 0, 10, 0);
@@ -249,6 +260,223 @@ class kz_ar_tb_tests;
     env.post_all(coll, 300);
     env.wait_coll(coll, CollLimit);
   endtask
+
+  // Sources and destinations that straddle a multiple of 2^k, with every k from 12 to 47 crossed
+  // by a source and by a destination on a copy, on rings of two to four and on a 2x2x1 grid. A
+  // source starts at address 0 and buffers end at the top of the space. Collectives run one at a
+  // time, so every read must fall in the running one's source or destination.
+  task addr_carry();
+    kz_ar_tb_comm comm;
+    int unsigned in_place_counts[] = '{333, 250, 900};
+    if (!need(4, "address carry")) return;
+    for (int e = 0; e < 4; e++) env.memory[e].keep_log = 1;
+    carry_runs = 0;
+    carry_dst_reads_above = 0;
+
+    // Copies, the first from address 0 to a buffer that ends at 2^48
+    comm = env.make_comm(1, 1, 1, first_engines, $urandom_range(65535, 0));
+    env.form(comm);
+    carry_fill(comm);
+    env.place_src[0] = 0;
+    env.place_dst[0] = top_buffer(96 * 4);
+    carry_run(comm, 96, TypeFp32, 0);
+    carry_sweep(comm);
+
+    // Rings of two to four, each with one sum in place
+    for (int k = 2; k <= 4; k++) begin
+      comm = env.make_comm(k, 1, 1, first_engines, comm.next_coll);
+      env.form(comm);
+      carry_fill(comm);
+      if (k == 2) begin
+        env.place_src[1] = top_buffer(128 * 4);
+        env.place_dst[0] = 48'h80;
+        carry_run(comm, 128, TypeInt32, 0);
+      end
+      carry_sweep(comm);
+      carry_run(comm, in_place_counts[k-2], k == 3 ? TypeInt32 : TypeFp32, 1);
+    end
+
+    // Grid, where the Y phases read and write the chunks that X left in the destination
+    comm = env.make_comm(2, 2, 1, first_engines, comm.next_coll);
+    env.form(comm);
+    carry_fill(comm);
+    env.place_src[0] = 0;
+    env.place_dst[3] = top_buffer(480 * 4);
+    carry_run(comm, 480, TypeInt32, 0);
+    carry_sweep(comm);
+    carry_run(comm, 700, TypeFp32, 1);
+    env.place_src[2] = top_buffer(96 * 4);
+    carry_run(comm, 96, TypeInt32, 1);
+
+    // Buffers across each boundary, by shape
+    begin
+      string shapes = "";
+      foreach (carry_shapes[i]) shapes = {shapes, " ", carry_shapes[i]};
+      $display("buffers across 2^k as sources and as destinations, on%s", shapes);
+    end
+    for (int k = CarryLow; k <= CarryHigh; k++) begin
+      string line = $sformatf("2^%0d:", k);
+      for (int role = 0; role < 2; role++) begin
+        line = {line, role ? " destinations" : " sources"};
+        foreach (carry_shapes[i]) begin
+          string key = $sformatf("%0d %s", k, carry_shapes[i]);
+          int unsigned hits = carry_hits[role].exists(key) ? carry_hits[role][key] : 0;
+          line = {line, $sformatf(" %0d", hits)};
+          if (hits == 0)
+            tb_error($sformatf("no %s on %s straddled a multiple of 2^%0d", role ? "destination" : "source",
+                               carry_shapes[i], k));
+        end
+      end
+      $display("%s", line);
+    end
+    $display("%0d collectives, %0d reads of apart destinations above their boundary", carry_runs,
+             carry_dst_reads_above);
+    if (carry_dst_reads_above == 0) tb_error("no destination was read back above its boundary");
+    for (int e = 0; e < 4; e++) env.memory[e].keep_log = 0;
+  endtask
+
+  function void carry_fill(kz_ar_tb_comm comm);
+    carry_shapes.push_back(comm.describe());
+    for (int role = 0; role < 2; role++) begin
+      carry_todo[role].delete();
+      for (int k = CarryLow; k <= CarryHigh; k++) carry_todo[role].push_back(k);
+      carry_todo[role].shuffle();
+    end
+  endfunction
+
+  // Apart sums of uneven counts until sources and destinations have crossed every boundary. Every
+  // third one with more than one member runs with the router taking beats on 30% of cycles, so that
+  // the forward queue fills and pieces are read back from the destination.
+  task carry_sweep(kz_ar_tb_comm comm);
+    int unsigned counts[] = '{301, 555, 77, 1001, 640, 479, 150, 777, 1023, 613, 999};
+    while (carry_todo[0].size() != 0 || carry_todo[1].size() != 0) begin
+      int unsigned count = counts[carry_runs % counts.size()];
+      dtype_e dtype = carry_runs % 5 == 4 ? TypeBf16 : dtype_e'(carry_runs % 2);
+      carry_run(comm, count, dtype, 0, comm.count() > 1 && carry_runs % 3 == 2 ? 30 : 100);
+    end
+  endtask
+
+  // One sum, every buffer that the caller did not place straddling a boundary. A source takes the
+  // next boundary from its own list, and so does a destination, unless it would overlap the source.
+  task carry_run(kz_ar_tb_comm comm, int unsigned count, dtype_e dtype, bit in_place,
+                 int unsigned ingress_percent = 100);
+    int unsigned bytes = count * type_bytes(dtype);
+    int unsigned pieces = (bytes + PieceBytes - 1) / PieceBytes;
+    kz_ar_tb_coll coll;
+    foreach (comm.member[r]) begin
+      int e = comm.member[r];
+      int unsigned k;
+      bit [47:0] dst;
+      if (!env.place_src.exists(e))
+        env.place_src[e] = straddle(in_place ? $urandom_range(CarryHigh, CarryLow) : next_boundary(0), pieces);
+      if (in_place || env.place_dst.exists(e)) continue;
+      k = next_boundary(1);
+      dst = straddle(k, pieces);
+      while (overlap(env.place_src[e], dst, bytes)) begin
+        carry_todo[1].push_back(k);
+        k = next_boundary(1);
+        dst = straddle(k, pieces);
+      end
+      env.place_dst[e] = dst;
+    end
+    foreach (comm.member[r]) begin
+      int e = comm.member[r];
+      if (!in_place && overlap(env.place_src[e], env.place_dst[e], bytes))
+        tb_error($sformatf("engine %0d: source %012h and destination %012h placed over each other", e,
+                           env.place_src[e], env.place_dst[e]));
+    end
+
+    foreach (comm.member[r]) begin
+      env.memory[comm.member[r]].read_log.delete();
+      env.memory[comm.member[r]].write_log.delete();
+    end
+    env.network.ingress_ready_percent = ingress_percent;
+    carry_runs++;
+    coll = env.make_coll(comm, count, dtype, OpSum, in_place ? "in place" : "apart", in_place);
+    env.post_all(coll, 50);
+    env.wait_coll(coll, CollLimit);
+    env.network.ingress_ready_percent = 100;
+    foreach (comm.member[r]) carry_check(coll, comm.member[r], in_place);
+  endtask
+
+  // A random boundary once the list is empty
+  function int unsigned next_boundary(int role);
+    if (carry_todo[role].size() == 0) return $urandom_range(CarryHigh, CarryLow);
+    return carry_todo[role].pop_front();
+  endfunction
+
+  // Starts one to pieces - 1 pieces below a multiple of 2^k. The bits above k are random or zero.
+  function bit [47:0] straddle(int unsigned k, int unsigned pieces);
+    bit [47:0] boundary = 48'(1) << k;
+    if (k < CarryHigh && $urandom_range(1, 0)) boundary |= 48'({$urandom(), $urandom()} << (k + 1));
+    return boundary - PieceBytes * $urandom_range(pieces - 1, 1);
+  endfunction
+
+  function bit [47:0] top_buffer(int unsigned bytes);
+    return 48'hFFFF_FFFF_FFFF - bytes + 1;
+  endfunction
+
+  function bit overlap(bit [47:0] a, bit [47:0] b, int unsigned bytes);
+    return a < 49'(b) + bytes && b < 49'(a) + bytes;
+  endfunction
+
+  function bit in_buffer(bit [47:0] addr, bit [47:0] low, int unsigned bytes);
+    return addr >= low && addr < 49'(low) + bytes;
+  endfunction
+
+  // Highest bit that the addresses of a buffer carry into, or -1 below CarryLow
+  function int carry_bit(bit [47:0] low, int unsigned bytes);
+    bit [47:0] flips = low ^ (low + bytes - 1);
+    for (int k = CarryHigh; k >= int'(CarryLow); k--) if (flips[k]) return k;
+    return -1;
+  endfunction
+
+  // Bursts of one member below and above the boundary of each buffer. A read outside both buffers
+  // fails here, and a write outside the destination fails in the memory model.
+  function void carry_check(kz_ar_tb_coll coll, int e, bit in_place);
+    kz_ar_tb_memory memory = env.memory[e];
+    int unsigned bytes = coll.bytes();
+    string line = $sformatf("collective %0d engine %0d, %0d bytes:", coll.number, e, bytes);
+    foreach (memory.read_log[i]) begin
+      bit [47:0] addr = memory.read_log[i];
+      if (!in_buffer(addr, coll.src[e], bytes) && !in_buffer(addr, coll.dst[e], bytes))
+        tb_error($sformatf("engine %0d: read at %012h outside source %012h and destination %012h of %s", e, addr,
+                           coll.src[e], coll.dst[e], coll.describe()));
+    end
+    for (int role = 0; role < (in_place ? 1 : 2); role++) begin
+      bit [47:0] low = role ? coll.dst[e] : coll.src[e];
+      int k = carry_bit(low, bytes);
+      bit [48:0] boundary;
+      int unsigned reads[2] = '{0, 0};
+      int unsigned writes[2] = '{0, 0};
+      bit destination = role == 1 || in_place;
+      string name = in_place ? "buffer" : role ? "destination" : "source";
+      if (k < 0) begin
+        line = {line, $sformatf(" %s %012h crosses no boundary from 2^%0d,", name, low, CarryLow)};
+        continue;
+      end
+      boundary = (49'(low) | ((49'(1) << k) - 1)) + 1;
+      foreach (memory.read_log[i])
+        if (in_buffer(memory.read_log[i], low, bytes)) reads[memory.read_log[i] >= boundary]++;
+      foreach (memory.write_log[i])
+        if (in_buffer(memory.write_log[i], low, bytes)) writes[memory.write_log[i] >= boundary]++;
+      line = {line, $sformatf(" %s %012h across 2^%0d after %0d pieces, reads %0d+%0d, writes %0d+%0d,", name, low,
+                              k, (boundary - low) / PieceBytes, reads[0], reads[1], writes[0], writes[1])};
+      if (role == 0 && (reads[0] == 0 || reads[1] == 0))
+        tb_error($sformatf("engine %0d: %s read %0d times below and %0d times above 2^%0d", e, name, reads[0],
+                           reads[1], k));
+      if (destination && (writes[0] == 0 || writes[1] == 0))
+        tb_error($sformatf("engine %0d: %s written %0d times below and %0d times above 2^%0d", e, name, writes[0],
+                           writes[1], k));
+      if (role == 1) carry_dst_reads_above += reads[1];
+      for (int seen = 0; seen < 2; seen++)
+        if (seen == role || in_place) begin
+          string key = $sformatf("%0d %s", k, coll.comm.describe());
+          carry_hits[seen][key] = carry_hits[seen].exists(key) ? carry_hits[seen][key] + 1 : 1;
+        end
+    end
+    $display("%s", line.substr(0, line.len() - 2));
+  endfunction
 
   // Drops, reordering, late copies and ejection in the network, short timers so that
   // retransmission and probes happen often
