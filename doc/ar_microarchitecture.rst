@@ -426,9 +426,11 @@ The transmitter is a small pipeline with the window beside it.
    * - stage 1
      - a marked resend from the window, or else a new piece when the window
        lets it be numbered, its data source is ready and the second stage will
-       have room. Result in ``issue_q``.
+       have room. Result in ``issue_q``, with the low half of its read
+       address.
    * - stage 2
-     - takes a read-buffer slot and issues the memory read (``rd_req_q``), or
+     - takes a read-buffer slot and issues the memory read (``rd_req_q``)
+       with the rest of its address added, or
        keeps the forward-queue slot, and pushes the packet into the resend or
        new-packet queue of ``kz_ar_tx_out``
    * - output
@@ -664,11 +666,12 @@ of a reduce-scatter or (r - t) mod k of an all-gather, step by step). The chunk
 offset j x c is formed one bit of j per cycle, once per step. In a
 reduce-scatter the walker issues the operand read of each piece up to 32 pieces
 ahead of the one being combined, into the operand slot of its sequence number
-modulo 32. The piece at the head goes when its packet is stored, its operand is
-in and the write stage is free. Its flits are read one per cycle from the
-receive buffer and the operand buffer, and reach the reduction unit a cycle
-later. In an all-gather the operand is zero and the unit passes the received
-flit.
+modulo 32. A read is staged with the low half of its address, and the request
+register takes it with the rest of the address a cycle later. The piece at the
+head goes when its packet is stored, its operand is in and the write stage is
+free. Its flits are read one per cycle from the receive buffer and the operand
+buffer, and reach the reduction unit a cycle later. In an all-gather the
+operand is zero and the unit passes the received flit.
 
 Flit tags (first and last flit, sequence number, and whether the transmitter
 will send the piece on) wait in a side queue beside the reduction unit and
@@ -687,11 +690,12 @@ The transmitter may read a piece back once ``produced`` covers it, and
 decisions made. Counting the write requests alone would let a piece be read
 back a few cycles before it entered the forward queue.
 
-The write request of a piece is staged at its first flit and its address is
-added a cycle later. The request reaches the memory master two cycles after the
-first flit issues. Write beats pair two result flits into 256 bits. The phase
-is received when the count of write responses equals ``recv_total``. ``stop``
-withdraws every request at the end of its first cycle.
+The write request of a piece is staged at its first flit with the low half of
+its address, and the rest of the address is added a cycle later. The request
+reaches the memory master two cycles after the first flit issues. Write beats
+pair two result flits into 256 bits. The phase is received when the count of
+write responses equals ``recv_total``. ``stop`` withdraws every request at the
+end of its first cycle.
 
 Reduction unit
 --------------
@@ -929,8 +933,10 @@ The RTL was shaped for that clock in these places.
   replies are matched and compared over two register stages, the walker's
   piece ranges come from a three-stage bounds pipeline, the ready of each
   queue head and the report of a sent packet to the window are registered,
-  the takes of stage 1 ignore the flush, and the generator works a cycle ahead
-  of the output FIFO with a credit instead of the port's ready.
+  the takes of stage 1 ignore the flush, the window's next sequence number
+  takes the late new-packet take as a select rather than as the carry of its
+  increment, and the generator works a cycle ahead of the output FIFO with a
+  credit instead of the port's ready.
 * The receiver registers each flit before it classifies it, and the free slot,
   the early room and the ack snapshot come from registers a cycle ahead.
 * The planner divides one bit per cycle, and the combine walker and the
@@ -945,6 +951,11 @@ The RTL was shaped for that clock in these places.
   adds two 16-bit halves and carries into the upper half a stage later,
   because a full 32-bit add after the pick register missed the clock where
   that register drives long wires.
+* Every piece address of a read or write request (base plus 128 times the
+  piece number) is added in two halves of the piece number, a cycle apart.
+  The carry out of the second half picks the address bits above the piece
+  number from two values formed when the phase starts, so no carry runs
+  further than 12 bits in a cycle, whatever adder synthesis builds.
 * The memory master registers AR and AW, puts two-beat skid buffers on R and
   W, compares every write row in parallel, and splits the copy address carry.
 * The flood registers its duplicate compares, the registers decode the address

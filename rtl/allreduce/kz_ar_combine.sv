@@ -107,6 +107,13 @@ module kz_ar_combine
   } job_t;
 
   typedef struct packed {
+    piece_t     piece;
+    addr_low_t  addr_low;
+    piece_len_t len;
+    operand_t   tag;
+  } read_t;
+
+  typedef struct packed {
     logic [DataWidth-1:0] data;
     logic                 first;
     logic                 last;
@@ -123,16 +130,18 @@ module kz_ar_combine
   } side_t;
 
   // Phase constants
-  logic   started_q;
-  piece_t last_piece_q;
-  addr_t  read_base_q;
-  seq_t   forward_limit_q;
+  logic        started_q;
+  piece_t      last_piece_q;
+  piece_base_t read_base_q;
+  piece_base_t write_base_q;
+  seq_t        forward_limit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       started_q       <= 1'b0;
       last_piece_q    <= '0;
       read_base_q     <= '0;
+      write_base_q    <= '0;
       forward_limit_q <= '0;
     end else begin
       if (stop_i || !phase_i.valid) begin
@@ -142,7 +151,8 @@ module kz_ar_combine
       end
       if (start_i) begin
         last_piece_q <= phase_i.num_pieces - 1'b1;
-        read_base_q <= phase_i.first_rs ? phase_i.src : phase_i.dst;
+        read_base_q <= piece_base(phase_i.first_rs ? phase_i.src : phase_i.dst);
+        write_base_q <= piece_base(phase_i.dst);
         forward_limit_q <= phase_i.send_total > phase_i.send_first ?
             phase_i.send_total - phase_i.send_first : '0;
       end
@@ -163,8 +173,11 @@ module kz_ar_combine
   seq_t             emit_seq_q;
   seq_t             pop_seq_q;
   pending_t         pending_q;
+  logic             read_valid_q;
+  read_t            read_q;
   logic             rd_valid_q;
   rd_req_t          rd_req_q;
+  logic             rd_req_free;
 
   logic             emit;
   logic             pop;
@@ -178,7 +191,7 @@ module kz_ar_combine
   assign pop_index = operand_t'(pop_seq_q);
   assign emit_len = piece_q == last_piece_q ? phase_i.last_len : piece_len_t'(PieceBytes);
   assign emit = walk_q == WalkPieces && piece_q != high_q && emit_seq_q != phase_i.recv_total &&
-      pending_q != pending_t'(Operands) && (phase_i.gather || !rd_valid_q || rd_req_ready_i) &&
+      pending_q != pending_t'(Operands) && (phase_i.gather || !read_valid_q || rd_req_free) &&
       !stop_i;
 
   always_comb begin
@@ -278,8 +291,13 @@ module kz_ar_combine
     end
   end
 
+  // Read request of the piece, its address finished a cycle later
+  assign rd_req_free = !rd_valid_q || rd_req_ready_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+      read_q       <= '0;
       rd_valid_q   <= 1'b0;
       rd_req_q     <= '0;
       operand_in_q <= '0;
@@ -287,6 +305,7 @@ module kz_ar_combine
       pending_q    <= '0;
       pop_seq_q    <= '0;
     end else if (stop_i) begin
+      read_valid_q <= 1'b0;
       rd_valid_q   <= 1'b0;
       operand_in_q <= '0;
       read_beat_q  <= '0;
@@ -294,10 +313,19 @@ module kz_ar_combine
       pop_seq_q    <= '0;
     end else begin
       if (emit && !phase_i.gather) begin
+        read_valid_q    <= 1'b1;
+        read_q.piece    <= piece_q;
+        read_q.addr_low <= piece_addr_low(read_base_q, piece_q);
+        read_q.len      <= emit_len;
+        read_q.tag      <= emit_index;
+      end else if (rd_req_free) begin
+        read_valid_q <= 1'b0;
+      end
+      if (read_valid_q && rd_req_free) begin
         rd_valid_q    <= 1'b1;
-        rd_req_q.addr <= read_base_q + (addr_t'(piece_q) << PieceShift);
-        rd_req_q.len  <= emit_len;
-        rd_req_q.tag  <= emit_index;
+        rd_req_q.addr <= piece_addr(read_base_q, read_q.piece, read_q.addr_low);
+        rd_req_q.len  <= read_q.len;
+        rd_req_q.tag  <= read_q.tag;
       end else if (rd_req_ready_i) begin
         rd_valid_q <= 1'b0;
       end
@@ -347,6 +375,7 @@ module kz_ar_combine
   logic       credit_ok;
   logic       stage_valid_q;
   piece_t     stage_piece_q;
+  addr_low_t  stage_low_q;
   piece_len_t stage_len_q;
   logic       stage_free;
   logic       wr_req_valid_q;
@@ -374,6 +403,7 @@ module kz_ar_combine
       active_q       <= 1'b0;
       stage_valid_q  <= 1'b0;
       stage_piece_q  <= '0;
+      stage_low_q    <= '0;
       stage_len_q    <= '0;
       wr_req_valid_q <= 1'b0;
       wr_req_q       <= '0;
@@ -388,17 +418,18 @@ module kz_ar_combine
         active_q <= !last_flit;
       end
 
-      // Write request of the piece, its address added a cycle later
+      // Write request of the piece, its address finished a cycle later
       if (issue && !active_q) begin
         stage_valid_q <= 1'b1;
         stage_piece_q <= head_job.piece;
+        stage_low_q   <= piece_addr_low(write_base_q, head_job.piece);
         stage_len_q   <= head_job.len;
       end else if (wr_req_free) begin
         stage_valid_q <= 1'b0;
       end
       if (stage_valid_q && wr_req_free) begin
         wr_req_valid_q <= 1'b1;
-        wr_req_q.addr  <= phase_i.dst + (addr_t'(stage_piece_q) << PieceShift);
+        wr_req_q.addr  <= piece_addr(write_base_q, stage_piece_q, stage_low_q);
         wr_req_q.len   <= stage_len_q;
       end else if (wr_req_ready_i) begin
         wr_req_valid_q <= 1'b0;

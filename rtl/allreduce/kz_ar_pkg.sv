@@ -60,6 +60,20 @@ package kz_ar_pkg;
   typedef logic [TimeWidth-1:0] time_t;
   typedef logic [LimitWidth-1:0] limit_t;
 
+  // A buffer base taken apart for the piece address (see piece_addr)
+  localparam int unsigned PieceAddrTop = PieceShift + PieceWidth;
+  typedef logic [AxiAddrWidth-PieceAddrTop-1:0] addr_high_t;
+
+  typedef struct packed {
+    addr_high_t high;
+    addr_high_t high_inc;
+    piece_t     low;
+  } piece_base_t;
+
+  // Low half of the piece number's add and its carry (see piece_addr)
+  localparam int unsigned PieceHalf = PieceWidth / 2;
+  typedef logic [PieceHalf:0] addr_low_t;
+
   // Build configuration
   typedef struct packed {
     int unsigned Window;
@@ -404,6 +418,43 @@ package kz_ar_pkg;
                                            input piece_len_t last_len);
     return (piece == num_pieces - 1'b1) ? last_len : piece_len_t'(PieceBytes);
   endfunction
+
+  // Parts of a buffer base, formed where the base is taken: the bits a piece
+  // number adds to, and the bits above them as they are and plus one. Buffers
+  // are piece-aligned, so the bits below are zero.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic piece_base_t piece_base(input addr_t base);
+    piece_base_t parts;
+    parts.high     = base[AxiAddrWidth-1:PieceAddrTop];
+    parts.high_inc = parts.high + 1'b1;
+    parts.low      = base[PieceAddrTop-1:PieceShift];
+    return parts;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Byte address of a piece of a buffer, in two adds of half the piece number
+  // each, a cycle apart. The first adds the low half and keeps its carry. The
+  // second adds the high half, and its carry picks the bits above from the two
+  // ready values. No carry then runs further than half the piece number in a
+  // cycle, whatever adder synthesis builds.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic addr_low_t piece_addr_low(input piece_base_t base, input piece_t piece);
+    return {1'b0, base.low[PieceHalf-1:0]} + {1'b0, piece[PieceHalf-1:0]};
+  endfunction
+
+  function automatic addr_t piece_addr(input piece_base_t base, input piece_t piece,
+                                       input addr_low_t low);
+    logic [PieceWidth-PieceHalf:0] upper;
+    upper = {1'b0, base.low[PieceWidth-1:PieceHalf]} + {1'b0, piece[PieceWidth-1:PieceHalf]} +
+        (PieceWidth - PieceHalf + 1)'(low[PieceHalf]);
+    return {
+      upper[PieceWidth-PieceHalf] ? base.high_inc : base.high,
+      upper[PieceWidth-PieceHalf-1:0],
+      low[PieceHalf-1:0],
+      PieceShift'(0)
+    };
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Body flits of a data packet
   function automatic logic [FlitIdxWidth:0] body_flits(input piece_len_t len);

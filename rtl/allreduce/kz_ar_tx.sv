@@ -4,8 +4,9 @@
 // numbers them and lets a window of them out unacknowledged. Each new packet or
 // resend is issued in two stages: the first picks it and its data source
 // (memory for step 0 and resends, otherwise the forward queue when its head
-// holds the piece, else a read-back of the produced piece), the second takes
-// the read-buffer slot, sends the read and queues the packet for the output.
+// holds the piece, else a read-back of the produced piece) and adds the low half
+// of its read address, the second takes the read-buffer slot, adds the rest of
+// the address, sends the read and queues the packet for the output.
 // Issue runs up to a window ahead of the sends, so reads hide their latency.
 module kz_ar_tx
   import kz_pkg::*;
@@ -71,6 +72,7 @@ module kz_ar_tx
     piece_t     piece;
     piece_len_t len;
     fwd_slot_t  fwd_slot;
+    addr_low_t  addr_low;
   } issue_t;
 
   // Stream
@@ -147,9 +149,9 @@ module kz_ar_tx
   logic         read_alloc;
   logic         rd_valid_q;
   rd_req_t      rd_req_q;
-  addr_t        read_base;
-  addr_t        src_q;
-  addr_t        dst_q;
+  piece_base_t  read_base;
+  piece_base_t  src_q;
+  piece_base_t  dst_q;
 
   // Control queue
   kz_ar_ctrl_t  ctrl_head;
@@ -174,11 +176,11 @@ module kz_ar_tx
   end
 
   // Base addresses of the stream, so that a read issued in the cycle the
-  // phase context goes away still has them
+  // phase context goes away still has them, in the parts of the piece address
   always_ff @(posedge clk_i) begin
     if (start) begin
-      src_q <= phase_i.src;
-      dst_q <= phase_i.dst;
+      src_q <= piece_base(phase_i.src);
+      dst_q <= piece_base(phase_i.dst);
     end
   end
 
@@ -273,6 +275,7 @@ module kz_ar_tx
       issue_d.step     = pick_step;
       issue_d.piece    = pick_piece;
       issue_d.len      = pick_last ? phase_i.last_len : piece_len_t'(PieceBytes);
+      issue_d.addr_low = piece_addr_low(pick_from_src ? src_q : dst_q, pick_piece);
     end else begin
       issue_d.valid    = take_new;
       issue_d.fwd      = !first_step && fwd_match;
@@ -284,6 +287,7 @@ module kz_ar_tx
       issue_d.piece    = walk_piece;
       issue_d.len      = walk_last ? phase_i.last_len : piece_len_t'(PieceBytes);
       issue_d.fwd_slot = fwd_head_slot;
+      issue_d.addr_low = piece_addr_low(issue_d.from_src ? src_q : dst_q, walk_piece);
     end
   end
 
@@ -348,7 +352,7 @@ module kz_ar_tx
 
   always_ff @(posedge clk_i) begin
     if (read_alloc) begin
-      rd_req_q.addr <= read_base + addr_t'({issue_q.piece, PieceShift'(0)});
+      rd_req_q.addr <= piece_addr(read_base, issue_q.piece, issue_q.addr_low);
       rd_req_q.len  <= issue_q.len;
       rd_req_q.tag  <= mem_tag_t'(read_slot);
     end

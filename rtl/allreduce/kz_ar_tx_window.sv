@@ -222,8 +222,12 @@ module kz_ar_tx_window
       seq_next_q <= '0;
       sent_q     <= '0;
     end else begin
-      seq_next_q <= seq_next_q + seq_t'(new_i);
-      sent_q     <= sent_q + seq_t'(sent_i);
+      // The take arrives late in the cycle, so it picks the sum and does not
+      // enter the increment as its carry
+      if (new_i) begin
+        seq_next_q <= seq_next_q + 1'b1;
+      end
+      sent_q <= sent_q + seq_t'(sent_i);
     end
   end
 
