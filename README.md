@@ -147,7 +147,7 @@ simulator with fixed seeds, on 4x4x1 (z links absent) or 4x4x4 as stated.
 | Line and branch coverage of `rtl/`, full build | at least 90% each | lines 99.3% (1,893 of 1,906), branches 97.3% (649 of 667), over the unit testbenches of seven units and every network test of `make test-net` in Verilator, with the exclusions of `dv/cov/exclusions.txt` | `make coverage` |
 | Cover points of the test plan | each hit or listed with a reason | 155 of 170 bins hit, the other 15 listed in `dv/cov/points/known.txt` with their reasons (8 cannot occur, 7 are reachable but not hit, see the known issues) | `make coverage` |
 | Formal proofs | proved, or bounded with the depth stated | 17 jobs pass: 13 proofs (input lane credits, order at depth 2 and what it shows, output port credit bounds, allocator exclusive ownership, switch allocator fairness (a firm adaptive request that keeps its output is granted within 22 cycles), reconfiguration controller bank rules and drain check, escape lookup by its own bank, mailbox receive FIFO, event FIFO) and 4 bounded checks (input lane order at depth 4 to 15 cycles, held heads to 14, switch order to 7, progress to 12) | `make formal` |
-| Mutants | each killed, or proved equivalent, at most two waived | 72 rows, 42 in the router, 15 in the link layer and 15 in the all-reduce engine (M51 left the table when its line was rewritten, and M83 was drawn from the same link file in its place). In CI: 57 killed (the router's and the link layer's 54 and the engine's M68, M69 and M70), one (M33) proved equivalent with eqy, two waived with a reason each (M53, M56, both in the link layer), and the engine's other 12 rows not enabled (see the engine's known issues) | `make mutants` |
+| Mutants | each killed, or proved equivalent, at most two waived | 72 rows, 42 in the router, 15 in the link layer and 15 in the all-reduce engine (M51 left the table when its line was rewritten, and M83 was drawn from the same link file in its place). In CI: 58 killed (the router's and the link layer's 54 and the engine's M68, M69, M70 and M71), one (M33) proved equivalent with eqy, two waived with a reason each (M53, M56, both in the link layer), and the engine's other 11 rows not enabled (see the engine's known issues) | `make mutants` |
 
 The layout is timed after extraction of the routed wires, with propagated
 clocks. The reset is timed from clock tree synthesis on, once placement has
@@ -224,7 +224,7 @@ CI (`.ci/run`, which calls `make ci`) runs lint and the synthesis lint on the
 three router builds, the link layer and the all-reduce engine, the unit
 testbenches, every test of `make test-net` (the router's, the link-layer
 builds' and the engine builds' on 4x4x1), the 69 link tests of `make
-test-link` and the 65 engine tests of `make test-ar` in the simulator, the
+test-link` and the 66 engine tests of `make test-ar` in the simulator, the
 router's network tests, the link tests and the unit testbenches in Verilator
 for coverage, the formal jobs and the mutants. On a clean clone of the tree
 before the last README commits it took 36 minutes 14 seconds (2,174 s) on
@@ -554,7 +554,7 @@ not measured again (`make perf-ar` and `make perf` were not run). The rows of
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Reduction rate | 128 bits per cycle in each type | one flit per cycle, back to back, in every type and operation (3,000,000 flits checked against the reference arithmetic) | `make test-unit` (`unit_ar_reduce`) |
-| Engine tests | all pass | 65 of 65: every type and operation with special values, rings of 1, 2, 3 and 16, shapes 4x4x1, 1x4x4 and 4x1x4, copy, in place and apart, uneven and empty chunks, back to back, a scattered 7 x 2 x 1 grid, drops, reordering, late and held-back packets, late doorbell, partner behind, stale and ejected packets, every error cause, abort flood and halt, reset of one engine, APB in the first cycle after reset, random mixes, and the directed cases of a queued collective after a communicator change, retry counting over replies, sends after a failure, an abort at a halt clear, repeated acks, a ninth beat without TLAST, ready in reset and packets lost past the window's slot wrap | `make test-ar` |
+| Engine tests | all pass | 66 of 66: every type and operation with special values, rings of 1, 2, 3 and 16, shapes 4x4x1, 1x4x4 and 4x1x4, copy, in place and apart, uneven and empty chunks, back to back, a scattered 7 x 2 x 1 grid, buffers across every address boundary from 2^12 to 2^47 and up to the top of the space, drops, reordering, late and held-back packets, late doorbell, partner behind, stale and ejected packets, every error cause, abort flood and halt, reset of one engine, APB in the first cycle after reset, random mixes, and the directed cases of a queued collective after a communicator change, retry counting over replies, sends after a failure, an abort at a halt clear, repeated acks, a ninth beat without TLAST, ready in reset and packets lost past the window's slot wrap | `make test-ar` |
 | Bus bandwidth, 1 MiB fp32 sum, 16 engines in 4x4, memory latency 100 | at least 11 bytes/cycle/node (set for 4x4x4 routers) | 11.13 bytes/cycle/node on the network model | `make perf-ar` (`ar_perf_bandwidth`) |
 | 256-byte fp32 all-reduce, memory latency 100 | at most 3,000 cycles on 4x4x4 routers | 2,618 cycles on 4x4x4 routers on link models, no probe and no retransmission; 1,693 to 1,889 cycles on 16 engines in 4x4 on the network model | `make perf` (`ar_latency`), `make perf-ar` (`ar_perf_latency`) |
 | All-reduce of every type and operation on 4x4x1 routers, 1 to 513 elements, in place and apart, three at a time from the queue | every node's bits equal to the reference | 9 collectives exact at all 16 nodes, host traffic intact | `make test-net` (`ar_types`) |
@@ -562,32 +562,35 @@ not measured again (`make perf-ar` and `make perf` were not run). The rows of
 | A node dying in mid-collective, 4x4x1 | every survivor halts with the collective's number within the receive timeout plus twice the retry limit times the retransmit time plus 2,000 cycles; the next collective on the live nodes completes | the last survivor halted 8,402 cycles after the death (bound 22,480), every survivor's first-error record names the same collective, and the next collective on a 5 x 3 grid of the 15 live nodes was exact | `make test-net` (`ar_node_death`) |
 | Epoch change with THROTTLE_GAP 20 under a collective and host traffic, ejections forced, 4x4x1 | engine packets ejected are dropped and recovered, a reinjected host packet waits at most one gap and one packet, results exact | 6 engine packets ejected, each counted by the engine and recovered, 157 host packets reinjected, longest wait 20 cycles (bound 31), results exact | `make test-net` (`ar_epoch`) |
 | Host traffic at 0.2 flits/node/cycle during collectives, 4x4x1 | no host packet lost or changed, collectives correct | 9,727 host packets delivered intact, 3 collectives exact | `make test-net` (`ar_host_load`) |
-| Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack | worst setup slack -124.7 ps (seed 0, 37 endpoints), -69.7 ps (seed 1, 2 endpoints), -209.1 ps (seed 2, 39 endpoints); the worst path at seeds 0 and 2 is the transmitter's read address (36 cells from the issue register), at seed 1 the router's TREADY into the reinjection buffer | `make synth-ar`, `SYNTH_SEED=1`, `SYNTH_SEED=2` |
-| Cells and area after synthesis | | 106,151 cells (26,142 registers, 26 register-file macros), 19,442 um2 (seed 0) | `make synth-ar` |
-| Mutants of the engine | each killed, or proved equivalent | 15 rows drawn: M68, M69, M70, M72, M74 and M80 killed; M71, M73, M76 to M79 and M82 survived; M75 and M81 not run. Only the rows of `ar_host_load` and `ar_regs` run in CI | `make mutants`, the other rows run by hand |
+| Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack | worst setup slack -90.2 ps (seed 0, 142 endpoints), -113.5 ps (seed 1, 4 endpoints), -94.2 ps (seed 2, 110 endpoints); the worst path at seeds 0 and 2 is an event counter, at seed 1 the router's TREADY into the host buffer. The read and write addresses have at least 211 ps over seeds 0 to 38 | `make synth-ar`, `SYNTH_SEED=1`, `SYNTH_SEED=2` |
+| Cells and area after synthesis | | 106,511 cells (26,230 registers, 26 register-file macros), 19,490 um2 (seed 0) | `make synth-ar` |
+| Mutants of the engine | each killed, or proved equivalent | 15 rows drawn: M68 to M72, M74 and M80 killed; M73, M76 to M79 and M82 survived; M75 and M81 not run. Only the rows of `ar_host_load`, `ar_regs` and `ar_addr_carry` run in CI | `make mutants`, the other rows run by hand |
 
 ### Known issues of the all-reduce engine
 
 The engine is built complete and passes its tests, but it is not yet closed:
 coverage, formal proofs, layout and the rest of its mutants are still to do.
 
-- Synthesis misses 533 MHz by 124.7 ps at seed 0, 69.7 ps at seed 1 and
-  209.1 ps at seed 2 with ideal clocks (`make synth-ar` on the current tree).
-  The failing paths move between the counters, the transmitter's read address,
-  the scheduler's planner and the combine path from seed to seed, because
-  synthesis builds ripple-carry adders wherever its estimate shows spare time.
-  At seeds 0 and 2 the worst path is the transmitter's read address, 36 cells
-  from the issue register. At seed 1 it runs from the router's ingress TREADY,
-  which the local-port budget shared with the router delivers 1,300 ps after
-  the edge, into the reinjection buffer: the 576 ps left to the engine there
-  are 70 ps short. No layout has been run.
-- Eight of the 15 engine mutant rows survive their test or were not run: M71
-  (copy address carry, no copy test on an address whose piece bits are all
-  ones), M73 (the combine path's start flag reset), M76 (a forward queue flush
-  that keeps ready slots; at a phase end the queue holds none, so this is
-  likely equivalent, not proved), M77 (the probe counter), M78 (the walker's
-  start on a flush), M79 (the packet queue's spare entry), M82 (abort targets
-  of rings of one) and the unrun M75 and M81. Their tests, `ar_random_1` and
+- Synthesis misses 533 MHz by 90.2 ps at seed 0, 113.5 ps at seed 1 and
+  94.2 ps at seed 2 with ideal clocks (`make synth-ar` on the current tree),
+  and at every seed from 0 to 38 (`make synth-ar SYNTH_SEED=n`, run by hand:
+  worst -137.6 ps, best -21.6 ps, median -57.8 ps). The failing paths move
+  from seed to seed, because synthesis builds ripple-carry adders wherever its
+  estimate shows spare time and buffers wide fan-outs differently each run.
+  Over those 39 seeds the combine walker's chunk offset fails in 36, the event
+  counters' saturating add (the counter block shared with the router) in 28,
+  the transmit walker's piece in 21 and the planner in 17. At seeds 0 and 2
+  the worst path is an event counter, 34 cells. At seed 1 it runs from the
+  router's ingress TREADY, which the local-port budget shared with the router
+  delivers 1,300 ps after the edge, into the host buffer: the 576 ps left to
+  the engine there are 113.5 ps short. The read and write addresses keep at
+  least 211 ps at every one of those seeds. No layout has been run.
+- Eight of the 15 engine mutant rows survive their test or were not run: M73
+  (the combine path's start flag reset), M76 (a forward queue flush that keeps
+  ready slots; at a phase end the queue holds none, so this is likely
+  equivalent, not proved), M77 (the probe counter), M78 (the walker's start on
+  a flush), M79 (the packet queue's spare entry), M82 (abort targets of rings
+  of one) and the unrun M75 and M81. Their tests, `ar_random_1` and
   `ar_err_flood_halt`, are not enabled for mutants in CI until each has a test
   or a proof. No waiver is left in the table.
 - The engine's testbench and network build were run in Verilator only in part:
