@@ -227,11 +227,10 @@ builds' and the engine builds' on 4x4x1), the 69 link tests of `make
 test-link` and the 66 engine tests of `make test-ar` in the simulator, the
 router's network tests, the link tests and the unit testbenches in Verilator
 for coverage, the formal jobs and the mutants. On a clean clone of the tree
-before the last README commits it took 36 minutes 14 seconds (2,174 s) on
-eight cores, with synthesis of the engine running beside it for the first ten
-minutes, over the half hour aimed at: the engine's network tests on 4x4x1 take
-three to five minutes each and run last. Its summary counted 388 results
-passed and none failed.
+before the last README commit it took 37 minutes 13 seconds (2,233 s) on eight
+cores with nothing else running, over the half hour aimed at: the engine's
+network tests on 4x4x1 take three to five minutes each and run last. Its
+summary counted 389 results passed and none failed.
 
 ## Known issues
 
