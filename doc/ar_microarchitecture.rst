@@ -603,7 +603,11 @@ cycle 3. The decision at the last flit is made again on current state because
 the phase can open, the piece can be stored by an earlier copy, or a stop can
 come while the packet arrives. An early packet whose phase opened meanwhile
 joins the open map. A head that finds a packet unfinished drops it and frees
-its slot, and a packet cut at the router never holds one.
+its slot, and a packet cut at the router never holds one. A copy of a packet
+already stored is a duplicate, and forces an ack, also when no slot was free
+for it. This happens while the ack count is capped below a stored packet: the
+sender sees that packet as missing and sends it again, and all 32 slots can be
+taken by then.
 
 .. list-table::
    :header-rows: 1

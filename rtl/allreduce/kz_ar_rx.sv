@@ -453,10 +453,12 @@ module kz_ar_rx
     send_wait     = 1'b0;
     if (commit) begin
       if (as_open) begin
-        if (!len_ok || !pkt_q.has_slot) begin
-          stale = 1'b1;
-        end else if (open_duplicate) begin
+        // A copy of a stored packet is a duplicate also when it found no free
+        // slot, which happens while the ack count is capped below it
+        if (len_ok && open_duplicate) begin
           duplicate = 1'b1;
+        end else if (!len_ok || !pkt_q.has_slot) begin
+          stale = 1'b1;
         end else begin
           store_open = 1'b1;
         end
