@@ -82,6 +82,12 @@ $(eval $(call ar_test,ack_repeat,4,60,))
 $(eval $(call ar_test,host_ninth_beat,2,61,))
 $(eval $(call ar_test,reset_ready,2,62,))
 $(eval $(call ar_test,retx_wrap,2,63,))
+$(eval $(call ar_test,abort_held_packet,4,65,))
+$(eval $(call ar_test,late_small_chunks,4,66,))
+
+# Counters and the abort flood
+$(eval $(call ar_test,counters,4,67,))
+$(eval $(call ar_test,flood_ring_one,4,68,))
 
 # Random mixes on fixed seeds
 $(eval $(call ar_test,random_1,16,101,))
@@ -98,6 +104,7 @@ AR_TESTS := smoke int32_sum int32_max int32_min fp32_sum fp32_max fp32_min bf16_
   err_memory_read err_memory_write err_descriptor err_firmware err_firmware_first err_firmware_idle \
   err_flood_halt reset_one apb_first_cycle regs irq host_coll_bit \
   comm_queue retry_reply fail_no_send relay_halt_clear ack_repeat host_ninth_beat reset_ready retx_wrap \
+  abort_held_packet late_small_chunks counters flood_ring_one \
   random_1 random_2 random_3 random_4 random_5 random_6
 
 .PHONY: test-ar test-ar-verilator perf-ar

@@ -22,6 +22,9 @@ class kz_ar_tb_network;
   int unsigned eject_host_permille = 0;
   int unsigned ingress_ready_percent = 100;
 
+  // Router ingress of an engine that takes nothing while set
+  bit          ingress_held[MaxEngines];
+
   // Data packets to lose on their first send, by stream and sequence number. A loss is spent by
   // the send it takes, so the packet sent again gets through.
   bit          lose_first[int unsigned][int unsigned];
@@ -39,6 +42,11 @@ class kz_ar_tb_network;
   // Engine packets as they enter the network, kept while keep_log is set
   bit             keep_log = 0;
   kz_ar_tb_packet log[$];
+
+  // Engine packets as each engine takes them from its egress, ejected ones included, kept while
+  // keep_log is set
+  kz_ar_tb_packet arrivals[$];
+  int             arrival_engine[$];
 
   // Host packets that the router closes at a ninth beat without TLAST, and the state of dropping
   // the rest of such a packet up to its TLAST. Other packets may come before that rest, because
@@ -196,7 +204,7 @@ class kz_ar_tb_network;
       end
     end
 
-    in_ready[e] = chance(ingress_ready_percent);
+    in_ready[e] = !ingress_held[e] && chance(ingress_ready_percent);
     pins[e].rtr_in_rsp <= kz_axis_rsp_t'(in_ready[e]);
   endfunction
 
@@ -377,6 +385,10 @@ class kz_ar_tb_network;
         beat[e]++;
         if (beat[e] == current[e].flits.size()) begin
           current[e].arrived_at = now();
+          if (keep_log && current[e].engine()) begin
+            arrivals.push_back(current[e]);
+            arrival_engine.push_back(e);
+          end
           if (current[e].engine() && !current[e].reinject) begin
             note_delivered(e, current[e]);
             if (scoreboard != null) scoreboard.on_delivered(e, current[e]);

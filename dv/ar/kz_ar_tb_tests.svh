@@ -37,7 +37,8 @@ class kz_ar_tb_tests;
       "ar_random_1", "ar_random_2", "ar_random_3", "ar_random_4", "ar_random_5", "ar_random_6",
       "ar_drop_heavy", "ar_late_wait", "ar_host_load", "ar_backpressure", "ar_perf_bandwidth", "ar_perf_latency",
       "ar_comm_queue", "ar_retry_reply", "ar_fail_no_send", "ar_relay_halt_clear", "ar_ack_repeat",
-      "ar_host_ninth_beat", "ar_reset_ready", "ar_retx_wrap", "ar_addr_carry":
+      "ar_host_ninth_beat", "ar_reset_ready", "ar_retx_wrap", "ar_addr_carry",
+      "ar_abort_held_packet", "ar_late_small_chunks", "ar_counters", "ar_flood_ring_one":
         return 1;
       default: return 0;
     endcase
@@ -119,6 +120,10 @@ class kz_ar_tb_tests;
       "ar_host_ninth_beat": host_ninth_beat();
       "ar_reset_ready": reset_ready();
       "ar_retx_wrap": retx_wrap();
+      "ar_counters": counters();
+      "ar_flood_ring_one": flood_ring_one();
+      "ar_abort_held_packet": abort_held_packet();
+      "ar_late_small_chunks": late_small_chunks();
       default: begin
         tb_error($sformatf("unknown test %s", name));
         return;
@@ -1828,5 +1833,631 @@ class kz_ar_tb_tests;
     if (bursts.size() != 1)
       tb_error($sformatf("%s: engine 0 sent packets again in %0d bursts, expected only the walk of the first expiry",
                          name, bursts.size()));
+  endtask
+
+  // Engine counters against the network's logs, stage by stage. A stage starts from the counter
+  // values read while everything is quiet.
+  int unsigned count_base    [MaxEngines][NumCounters];
+  int unsigned count_ejected [MaxEngines];
+  int unsigned count_host    [MaxEngines];
+  int unsigned count_errors  [MaxEngines];
+  int unsigned count_injected[MaxEngines];
+  int unsigned count_log_from;
+  int unsigned count_arrival_from;
+  bit          count_sent    [string];
+  bit          count_got     [string];
+  int unsigned count_kinds   [8];
+  int unsigned count_resent;
+  int unsigned count_relays;
+
+  // Every packet kind the engine sends and every event it counts, on a 2x2x1 grid: drops, late
+  // copies and ejections, a late member, a member with slow memory, stale and malformed packets,
+  // and a write error with its abort flood
+  task counters();
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll coll;
+    int late;
+    int origin;
+    if (!need(4, "counters")) return;
+    env.network.keep_log = 1;
+    env.retx_time = 256;
+    env.recv_timeout = 512;
+    env.retry_limit = 8;
+    foreach (count_kinds[k]) count_kinds[k] = 0;
+    count_resent = 0;
+    count_relays = 0;
+    env.required = '{CntRetransmit, CntWaitSent, CntWaitRecv, CntProbeSent, CntProbeRecv, CntAbortSent,
+                     CntAbortRelayed, CntDuplicate, CntEarlyKept, CntEarlyDropped, CntStale, CntEjected,
+                     CntHostCollBit, CntMemError};
+    comm = env.make_comm(2, 2, 1, first_engines, $urandom_range(65535, 0));
+    env.form(comm);
+    count_mark(comm);
+
+    // Drops, late copies and ejections of every kind, and host packets with the collective bit
+    env.network.drop_permille = 30;
+    env.network.late_permille = 10;
+    env.network.late_min = 600;
+    env.network.late_max = 3000;
+    env.network.eject_permille = 20;
+    env.host_traffic(comm.member, 5, 20);
+    for (int i = 0; i < 2; i++) begin
+      coll = env.make_coll(comm, 3000 + 1500 * i, dtype_e'(i), OpSum, "drops and ejections", i == 1);
+      env.post_all(coll, 200);
+      env.wait_coll(coll, CollLimit);
+    end
+    env.network.drop_permille = 0;
+    env.network.late_permille = 0;
+    env.network.eject_permille = 0;
+    count_check(comm, "drops, late copies and ejections", 1);
+
+    // A member with slow memory rings 4,000 cycles late. Its successors probe it and it answers,
+    // and its predecessors get waits.
+    late = comm.member[3];
+    env.memory[late].latency_mean = 1200;
+    coll = env.make_coll(comm, 6000, TypeFp32, OpSum, "late member");
+    for (int r = 0; r < 3; r++) env.post(coll, comm.member[r]);
+    env.wait_cycles(4000);
+    env.post(coll, late);
+    env.wait_coll(coll, CollLimit);
+    env.memory[late].latency_mean = 100;
+    count_check(comm, "a member 4,000 cycles late", 1);
+
+    // A member with slow memory keeps its open stream at the ack cap while the next phase's
+    // packets arrive, so some of them are dropped with a wait
+    env.memory[comm.member[2]].latency_mean = 1500;
+    coll = env.make_coll(comm, 6000, TypeBf16, OpSum, "slow member");
+    env.post_all(coll, 20);
+    env.wait_coll(coll, CollLimit);
+    env.memory[comm.member[2]].latency_mean = 100;
+    count_check(comm, "a member with slow memory", 1);
+
+    // Stale and malformed packets delivered during a collective
+    coll = env.make_coll(comm, 4000, TypeInt32, OpMax, "stale and malformed packets");
+    env.post_all(coll, 50);
+    env.wait_cycles(300);
+    foreach (comm.member[r]) count_inject(comm, coll, r);
+    env.wait_coll(coll, CollLimit);
+    count_check(comm, "stale and malformed packets", 1);
+
+    // A write error floods aborts, then halt clear and a collective that completes
+    origin = comm.member[2];
+    coll = env.make_coll(comm, 8000, TypeFp32, OpSum, "write error");
+    foreach (comm.member[r]) expect_failure(coll, comm.member[r], cause_bit(CauseAbortPkt) | cause_bit(CauseNone));
+    expect_failure(coll, origin, cause_bit(CauseMemory));
+    model_outcome(coll, FaultMemory, 2);
+    env.memory[origin].write_error_at = env.memory[origin].write_count + 30;
+    env.post_all(coll, 20);
+    env.wait_coll(coll, CollLimit);
+    env.memory[origin].write_error_at = 0;
+    check_halted(comm, coll.number);
+    recover(comm, coll.number + 1);
+    count_check(comm, "a write error, its abort flood and the recovery", 0);
+
+    // Kinds without a counter of their own must have been sent too
+    $display("sent in all: %0d data, %0d acks, %0d waits, %0d probes, %0d answers, %0d aborts, %0d sent again, %0d relays",
+             count_kinds[KindData], count_kinds[KindAck], count_kinds[KindWait], count_kinds[KindProbe],
+             count_kinds[KindAnswer], count_kinds[KindAbort], count_resent, count_relays);
+    for (int k = 0; k <= int'(KindAbort); k++)
+      if (count_kinds[k] == 0) tb_error($sformatf("no engine sent a packet of kind %0d", k));
+    env.network.keep_log = 0;
+  endtask
+
+  // Two data packets of a collective number far from the running one, a data packet of the
+  // running collective with three body flits for a piece of 128 bytes, and one-flit packets of
+  // kinds 6 and 7, all counted stale
+  task count_inject(kz_ar_tb_comm comm, kz_ar_tb_coll coll, int rank);
+    int e = comm.member[rank];
+    int unsigned from = env.network.node_of[comm.neighbour(rank, 0, -1)];
+    int unsigned to = env.network.node_of[e];
+    for (int i = 0; i < 5; i++) begin
+      kz_ar_data_fields_t data = '0;
+      bit [KindFieldsWidth-1:0] fields = '0;
+      kz_ar_tb_packet packet;
+      data.seq = 4000 + i;
+      fields[$bits(kz_ar_data_fields_t)-1:0] = data;
+      case (i)
+        0, 1: begin
+          packet = kz_ar_tb_packet::control(KindData, from, to, (coll.number + 20000 + i) % 65536, 0, fields);
+          repeat (PieceBytes / FlitBytes) packet.flits.push_back(random_flit());
+        end
+        2: begin
+          packet = kz_ar_tb_packet::control(KindData, from, to, coll.number, 0, fields);
+          repeat (3) packet.flits.push_back(random_flit());
+        end
+        default: packet = kz_ar_tb_packet::control(kind_e'(3 + i), from, to, coll.number, 0);
+      endcase
+      env.network.inject(e, packet, 100 * i + $urandom_range(50, 0));
+      count_injected[e]++;
+    end
+  endtask
+
+  task count_mark(kz_ar_tb_comm comm);
+    env.wait_quiet(200000);
+    foreach (comm.member[r]) begin
+      int e = comm.member[r];
+      for (int n = 0; n < NumCounters; n++) env.fw[e].read_counter(n, count_base[e][n]);
+      count_ejected[e] = env.network.ejected_engine[e];
+      count_host[e] = env.host[e].coll_bits_set;
+      count_errors[e] = env.memory[e].errors_given;
+      count_injected[e] = 0;
+    end
+    count_log_from = env.network.log.size();
+    count_arrival_from = env.network.arrivals.size();
+  endtask
+
+  function void count_exact(string stage, int e, int n, int unsigned value, int unsigned want, string what);
+    if (value != want)
+      tb_error($sformatf("%s: engine %0d: %s rose by %0d, the testbench saw %0d %s", stage, e, counter_name(n),
+                         value, want, what));
+  endfunction
+
+  function void count_at_most(string stage, int e, string name, int unsigned value, int unsigned bound,
+                              string what);
+    if (value > bound)
+      tb_error($sformatf("%s: engine %0d: %s rose by %0d, more than the %0d %s", stage, e, name, value, bound, what));
+  endfunction
+
+  // The counters of every member since the last mark against what the network took from it at
+  // router ingress and delivered to it at router egress. Whether an ejected packet, or a one-flit
+  // packet of kind 6 or 7, also counts as received is not specified, so the receive counts may
+  // include them or not. Duplicates and early packets depend on the receiver's state and are only
+  // bounded. Stale packets are counted exactly in a stage without a halt clear or a COLL_START
+  // write in it, because every data packet is then of a collective that each member holds as
+  // running, next or finished, and only the injected ones are stale.
+  task count_check(kz_ar_tb_comm comm, string stage, bit stale_exact);
+    env.host_stop();
+    env.wait_quiet(200000);
+    env.wait_cycles(300);
+    foreach (comm.member[r]) begin
+      int e = comm.member[r];
+      int unsigned sent[8];
+      int unsigned got[8];
+      int unsigned back[8];
+      int unsigned resent = 0;
+      int unsigned repeats = 0;
+      int unsigned control_sent = 0;
+      int unsigned control_got = 0;
+      int unsigned control_back = 0;
+      int unsigned odd;
+      bit relayed[int unsigned];
+      int unsigned value[NumCounters];
+      string line = "";
+      foreach (sent[k]) begin
+        sent[k] = 0;
+        got[k] = 0;
+        back[k] = 0;
+      end
+
+      // Router ingress
+      for (int i = count_log_from; i < env.network.log.size(); i++) begin
+        kz_ar_tb_packet packet = env.network.log[i];
+        if (packet.from != e) continue;
+        sent[packet.kind()]++;
+        if (packet.kind() == KindData) begin
+          string key = $sformatf("%0d %0d %0d %0d", e, packet.coll(), packet.phase(), packet.data_fields().seq);
+          if (count_sent.exists(key)) resent++;
+          count_sent[key] = 1;
+        end
+        if (packet.kind() == KindAbort && packet.abort_fields().origin != env.network.node_of[e])
+          relayed[packet.coll()] = 1;
+      end
+
+      // Router egress
+      for (int i = count_arrival_from; i < env.network.arrivals.size(); i++) begin
+        kz_ar_tb_packet packet = env.network.arrivals[i];
+        if (env.network.arrival_engine[i] != e) continue;
+        if (packet.reinject) begin
+          back[packet.kind()]++;
+          continue;
+        end
+        got[packet.kind()]++;
+        if (packet.kind() == KindData) begin
+          string key = $sformatf("%0d %0d %0d %0d", e, packet.coll(), packet.phase(), packet.data_fields().seq);
+          if (count_got.exists(key)) repeats++;
+          count_got[key] = 1;
+        end
+      end
+      for (int k = 1; k < 8; k++) begin
+        control_sent += sent[k];
+        control_back += back[k];
+        if (k <= int'(KindAbort)) control_got += got[k];
+      end
+      odd = got[6] + got[7];
+      foreach (sent[k]) count_kinds[k] += sent[k];
+      count_resent += resent;
+      count_relays += relayed.size();
+
+      for (int n = 0; n < NumCounters; n++) begin
+        int unsigned now_value;
+        env.fw[e].read_counter(n, now_value);
+        value[n] = now_value - count_base[e][n];
+      end
+
+      // Exact counts
+      count_exact(stage, e, CntDataSent, value[CntDataSent], sent[KindData], "data packets taken at ingress");
+      count_exact(stage, e, CntCtrlSent, value[CntCtrlSent], control_sent, "one-flit packets taken at ingress");
+      count_exact(stage, e, CntRetransmit, value[CntRetransmit], resent, "data packets taken again");
+      count_exact(stage, e, CntWaitSent, value[CntWaitSent], sent[KindWait], "waits taken at ingress");
+      count_exact(stage, e, CntProbeSent, value[CntProbeSent], sent[KindProbe], "probes taken at ingress");
+      count_exact(stage, e, CntAbortSent, value[CntAbortSent], sent[KindAbort], "aborts taken at ingress");
+      count_exact(stage, e, CntAbortRelayed, value[CntAbortRelayed], relayed.size(),
+                  "collective numbers of aborts sent with another origin");
+      count_exact(stage, e, CntEjected, value[CntEjected], env.network.ejected_engine[e] - count_ejected[e],
+                  "engine packets ejected to it");
+      count_exact(stage, e, CntEjected, value[CntEjected], control_back + back[KindData],
+                  "ejected engine packets delivered to it");
+      count_exact(stage, e, CntHostCollBit, value[CntHostCollBit], env.host[e].coll_bits_set - count_host[e],
+                  "host packets with the collective bit");
+      count_exact(stage, e, CntMemError, value[CntMemError], env.memory[e].errors_given - count_errors[e],
+                  "error responses of its memory, writes only");
+      if (stale_exact)
+        count_exact(stage, e, CntStale, value[CntStale], count_injected[e],
+                    "stale and malformed packets injected, and no other data packet of another collective");
+
+      // Arrivals, with and without ejected packets and kinds 6 and 7
+      if (value[CntDataRecv] != got[KindData] && value[CntDataRecv] != got[KindData] + back[KindData])
+        tb_error($sformatf("%s: engine %0d: CntDataRecv rose by %0d, the testbench delivered %0d data packets and ejected %0d back to it",
+                           stage, e, value[CntDataRecv], got[KindData], back[KindData]));
+      if (value[CntCtrlRecv] != control_got && value[CntCtrlRecv] != control_got + odd &&
+          value[CntCtrlRecv] != control_got + control_back && value[CntCtrlRecv] != control_got + odd + control_back)
+        tb_error($sformatf("%s: engine %0d: CntCtrlRecv rose by %0d, the testbench delivered %0d one-flit packets, %0d of kinds 6 and 7 and ejected %0d back to it",
+                           stage, e, value[CntCtrlRecv], control_got, odd, control_back));
+      if (value[CntWaitRecv] != got[KindWait] && value[CntWaitRecv] != got[KindWait] + back[KindWait])
+        tb_error($sformatf("%s: engine %0d: CntWaitRecv rose by %0d, the testbench delivered %0d waits and ejected %0d back to it",
+                           stage, e, value[CntWaitRecv], got[KindWait], back[KindWait]));
+      if (value[CntProbeRecv] != got[KindProbe] && value[CntProbeRecv] != got[KindProbe] + back[KindProbe])
+        tb_error($sformatf("%s: engine %0d: CntProbeRecv rose by %0d, the testbench delivered %0d probes and ejected %0d back to it",
+                           stage, e, value[CntProbeRecv], got[KindProbe], back[KindProbe]));
+
+      // Bounds
+      count_at_most(stage, e, "CntDuplicate", value[CntDuplicate], repeats, "data packets delivered again");
+      count_at_most(stage, e, "CntEarlyKept + CntEarlyDropped + CntDuplicate + CntStale",
+                    value[CntEarlyKept] + value[CntEarlyDropped] + value[CntDuplicate] + value[CntStale],
+                    got[KindData] + odd, "data packets and kinds 6 and 7 delivered");
+      count_at_most(stage, e, "CntWaitSent", value[CntWaitSent], got[KindData], "data packets delivered");
+      if (!stale_exact) count_at_most(stage, e, "CntStale", value[CntStale], got[KindData] + odd, "data packets delivered");
+
+      for (int n = 0; n < NumCounters; n++) line = {line, $sformatf(" %0d", value[n])};
+      $display("%s: engine %0d counters%s. Sent %0d data (%0d again), %0d acks, %0d waits, %0d probes, %0d answers, %0d aborts (%0d numbers relayed). Delivered %0d data (%0d again), %0d one-flit, %0d odd kinds, %0d ejected back",
+               stage, e, line, sent[KindData], resent, sent[KindAck], sent[KindWait], sent[KindProbe],
+               sent[KindAnswer], sent[KindAbort], relayed.size(), got[KindData], repeats, control_got, odd,
+               control_back + back[KindData]);
+    end
+    count_mark(comm);
+  endtask
+
+  // Abort floods on communicators with rings of one. The neighbour registers of a ring of one
+  // hold the member itself, as the ring rule gives them, or else nodes that are not ring
+  // neighbours. A dimension of size 1 is skipped either way, so aborts go only to the neighbours
+  // of the larger rings.
+  task flood_ring_one();
+    if (!need(4, "flood on rings of one")) return;
+    flood_alone(0);
+    flood_alone(1);
+    flood_case(4, 1, 1, 1, 0);
+    flood_case(4, 1, 1, 2, 1);
+    flood_case(1, 4, 1, 3, 1);
+    flood_case(2, 1, 2, 0, 0);
+    flood_case(2, 1, 2, 3, 1);
+    flood_case(1, 1, 4, 1, 0);
+    flood_case(1, 1, 4, 2, 1);
+  endtask
+
+  // Node numbers of the distinct ring neighbours of a rank, rings of one left out
+  function void ring_nodes(kz_ar_tb_comm comm, int rank, ref int unsigned nodes[$]);
+    nodes.delete();
+    for (int d = 0; d < 3; d++)
+      if (comm.size[d] > 1)
+        for (int delta = -1; delta <= 1; delta += 2) begin
+          int unsigned node = env.network.node_of[comm.neighbour(rank, d, delta)];
+          if (!(node inside {nodes})) nodes.push_back(node);
+        end
+  endfunction
+
+  // In the first ring of one of each member the successor register names another engine that is
+  // not its ring neighbour, in the others a node that no engine has. Every predecessor register
+  // of a ring of one names a node that no engine has.
+  task flood_foreign(kz_ar_tb_comm comm);
+    foreach (comm.member[r]) begin
+      int e = comm.member[r];
+      int unsigned near[$];
+      int unsigned stranger = 12'hF00 + e;
+      int unsigned other = stranger;
+      bit first = 1;
+      ring_nodes(comm, r, near);
+      for (int o = 0; o < env.engines; o++)
+        if (o != e && !(env.network.node_of[o] inside {near})) begin
+          other = env.network.node_of[o];
+          break;
+        end
+      for (int d = 0; d < 3; d++)
+        if (comm.size[d] == 1) begin
+          env.fw[e].set_neighbours(d, first ? other : stranger, stranger + 12'h10);
+          first = 0;
+        end
+    end
+  endtask
+
+  task flood_start(kz_ar_tb_comm comm, string name, bit foreign);
+    env.form(comm);
+    if (foreign) flood_foreign(comm);
+    foreach (comm.member[r]) begin
+      int e = comm.member[r];
+      int unsigned near[$];
+      string line = "";
+      ring_nodes(comm, r, near);
+      for (int d = 0; d < 3; d++) begin
+        bit [31:0] value;
+        env.fw[e].read(RegNbrX + 4 * d, value);
+        line = {line, $sformatf(" %s %03h/%03h", d == 0 ? "X" : d == 1 ? "Y" : "Z", value[11:0], value[27:16])};
+      end
+      $display("%s: engine %0d node %03h, successor/predecessor%s, ring neighbours %p", name, e,
+               env.network.node_of[e], line, near);
+    end
+  endtask
+
+  function void flood_clear_log();
+    env.network.log.delete();
+    env.network.arrivals.delete();
+    env.network.arrival_engine.delete();
+    env.network.keep_log = 1;
+  endfunction
+
+  // A firmware abort at one member in mid-collective, then halt clear and a collective that must
+  // complete on the same registers
+  task flood_case(int unsigned kx, int unsigned ky, int unsigned kz, int origin_rank, bit foreign);
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll coll;
+    int origin;
+    int unsigned abort_at;
+    string name = $sformatf("%0dx%0dx%0d, abort at rank %0d, rings of one naming %s", kx, ky, kz, origin_rank,
+                            foreign ? "other nodes" : "the member");
+    env.reset_all();
+    flood_clear_log();
+    comm = env.make_comm(kx, ky, kz, first_engines, $urandom_range(65535, 0));
+    flood_start(comm, name, foreign);
+    origin = comm.member[origin_rank];
+    coll = env.make_coll(comm, 20000, TypeFp32, OpSum, name);
+    foreach (comm.member[r]) expect_failure(coll, comm.member[r], cause_bit(CauseAbortPkt));
+    expect_failure(coll, origin, cause_bit(CauseFirmware));
+    model_outcome(coll, FaultFirmware, origin_rank);
+    env.post_all(coll, 20);
+    env.wait_cycles(1500);
+    env.fw[origin].abort();
+    abort_at = env.apb[origin].last_access;
+    env.wait_coll(coll, CollLimit, name);
+    check_halted(comm, coll.number);
+    recover(comm, coll.number + 1);
+    flood_check(comm, name, coll.number, origin, abort_at);
+  endtask
+
+  // A member alone in every dimension has no ring neighbour, so neither a descriptor error nor a
+  // firmware abort in the middle of its copy sends an abort
+  task flood_alone(bit foreign);
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll coll;
+    kz_ar_tb_firmware::status_t status;
+    bit refused;
+    int unsigned rung_at;
+    int unsigned abort_at;
+    string name = $sformatf("1x1x1, rings of one naming %s", foreign ? "other nodes" : "the member");
+    env.reset_all();
+    flood_clear_log();
+    comm = env.make_comm(1, 1, 1, first_engines, $urandom_range(65535, 0));
+    flood_start(comm, name, foreign);
+
+    coll = env.make_coll(comm, 500, TypeFp32, OpSum, {name, ", zero count"});
+    expect_failure(coll, 0, cause_bit(CauseDescriptor));
+    env.fw[0].post(coll.src[0], coll.dst[0], 0, coll.dtype, coll.op, coll.tag, refused, rung_at);
+    if (refused) tb_error($sformatf("%s: doorbell of the zero-count descriptor refused", name));
+    env.wait_coll(coll, CollLimit, name);
+    check_halted(comm, coll.number);
+    recover(comm, coll.number + 1);
+
+    coll = env.make_coll(comm, 65536, TypeFp32, OpSum, {name, ", firmware abort"});
+    expect_failure(coll, 0, cause_bit(CauseFirmware));
+    env.post(coll, 0);
+    env.wait_cycles(800);
+    env.fw[0].read_status(status);
+    if (!status.running) tb_error($sformatf("%s: the copy no longer runs at the abort", name));
+    env.fw[0].abort();
+    abort_at = env.apb[0].last_access;
+    env.wait_coll(coll, CollLimit, name);
+    check_halted(comm, coll.number);
+    recover(comm, coll.number + 1);
+    flood_check(comm, name, coll.number, 0, abort_at);
+  endtask
+
+  // Data packets and probes of a collective from node n that reached engine e from cycle since on,
+  // each of which a halted engine may answer with an abort
+  function int unsigned flood_answerable(int e, int unsigned n, int unsigned coll, int unsigned since);
+    int unsigned count = 0;
+    foreach (env.network.arrivals[i]) begin
+      kz_ar_tb_packet packet = env.network.arrivals[i];
+      if (env.network.arrival_engine[i] != e || packet.reinject || packet.src() != n || packet.coll() != coll ||
+          packet.arrived_at < since)
+        continue;
+      if (packet.kind() == KindData || packet.kind() == KindProbe) count++;
+    end
+    return count;
+  endfunction
+
+  // Every abort goes to a distinct ring neighbour of a ring larger than one and names the failed
+  // collective. Each member relays the origin's abort once to each of its neighbours, and the
+  // origin sends its own once to each, besides the aborts that answer data packets and probes
+  // reaching a halted engine. CNT_ABORT_SENT counts every abort taken from the engine, and
+  // CNT_ABORT_RELAYED the one number relayed.
+  task flood_check(kz_ar_tb_comm comm, string name, int unsigned coll, int origin, int unsigned abort_at);
+    env.wait_quiet(200000);
+    env.wait_cycles(300);
+    foreach (comm.member[r]) begin
+      int e = comm.member[r];
+      int unsigned node = env.network.node_of[e];
+      int unsigned near[$];
+      int unsigned relays[int unsigned];
+      int unsigned own[int unsigned];
+      bit relayed[int unsigned];
+      int unsigned total = 0;
+      int unsigned halted_at = e == origin ? abort_at : 32'hFFFF_FFFF;
+      int unsigned value;
+      string line = "";
+      ring_nodes(comm, r, near);
+      foreach (env.network.arrivals[i])
+        if (env.network.arrival_engine[i] == e && env.network.arrivals[i].kind() == KindAbort &&
+            env.network.arrivals[i].coll() == coll && env.network.arrivals[i].arrived_at < halted_at)
+          halted_at = env.network.arrivals[i].arrived_at;
+
+      foreach (env.network.log[i]) begin
+        kz_ar_tb_packet packet = env.network.log[i];
+        kz_ar_abort_fields_t fields;
+        if (packet.from != e || packet.kind() != KindAbort) continue;
+        fields = packet.abort_fields();
+        total++;
+        if (!(packet.dest() inside {near})) begin
+          tb_error($sformatf("%s: engine %0d (node %03h): %s, to a node that is not a ring neighbour %p", name, e,
+                             node, packet.describe(), near));
+          continue;
+        end
+        if (packet.coll() != coll) begin
+          tb_error($sformatf("%s: engine %0d: %s, expected only aborts for collective %0d", name, e,
+                             packet.describe(), coll));
+          continue;
+        end
+        if (fields.origin == node) begin
+          own[packet.dest()] = own.exists(packet.dest()) ? own[packet.dest()] + 1 : 1;
+        end else begin
+          relays[packet.dest()] = relays.exists(packet.dest()) ? relays[packet.dest()] + 1 : 1;
+          relayed[packet.coll()] = 1;
+          if (fields.origin != env.network.node_of[origin] || fields.cause != CauseFirmware)
+            tb_error($sformatf("%s: engine %0d: relay %s, expected origin %03h and cause %0d", name, e,
+                               packet.describe(), env.network.node_of[origin], CauseFirmware));
+        end
+      end
+
+      foreach (near[i]) begin
+        int unsigned n = near[i];
+        int unsigned relay_count = relays.exists(n) ? relays[n] : 0;
+        int unsigned own_count = own.exists(n) ? own[n] : 0;
+        int unsigned answerable = flood_answerable(e, n, coll, halted_at);
+        line = {line, $sformatf(" %03h: %0d relayed, %0d own of %0d answerable", n, relay_count, own_count,
+                                answerable)};
+        if (e == origin) begin
+          if (relay_count != 0)
+            tb_error($sformatf("%s: engine %0d relayed %0d aborts with another origin to %03h", name, e,
+                               relay_count, n));
+          if (own_count == 0 || own_count > 1 + answerable)
+            tb_error($sformatf("%s: engine %0d sent %0d aborts of its own to %03h, expected one and at most %0d answers",
+                               name, e, own_count, n, answerable));
+        end else begin
+          if (relay_count != 1)
+            tb_error($sformatf("%s: engine %0d relayed the abort %0d times to %03h, expected once", name, e,
+                               relay_count, n));
+          if (own_count > answerable)
+            tb_error($sformatf("%s: engine %0d sent %0d aborts of its own to %03h, more than the %0d data packets and probes it may answer",
+                               name, e, own_count, n, answerable));
+        end
+      end
+
+      env.fw[e].read_counter(CntAbortSent, value);
+      if (value != total)
+        tb_error($sformatf("%s: engine %0d: CNT_ABORT_SENT %0d, %0d aborts taken at ingress", name, e, value,
+                           total));
+      env.fw[e].read_counter(CntAbortRelayed, value);
+      if (value != relayed.size())
+        tb_error($sformatf("%s: engine %0d: CNT_ABORT_RELAYED %0d, %0d collective numbers relayed", name, e, value,
+                           relayed.size()));
+      $display("%s: engine %0d sent %0d aborts, to%s", name, e, total, near.size() != 0 ? line : " no neighbour");
+    end
+    env.network.keep_log = 0;
+  endtask
+
+  // CTRL.abort while a packet of a later step stands half sent at a router ingress that takes
+  // nothing. The ingress opens again only after the engine has written its record and left the
+  // stop, so the rest of the packet leaves while the engine is idle.
+  task abort_held_packet();
+    kz_ar_tb_comm comm;
+    kz_ar_tb_coll coll;
+    int origin;
+    int unsigned start;
+    bit seen = 0;
+    if (!need(4, "abort with a held packet")) return;
+    env.retx_time = 4096;
+    env.recv_timeout = 8192;
+    env.retry_limit = 8;
+    comm = env.make_comm(4, 1, 1);
+    env.form(comm);
+    origin = comm.member[1];
+    coll = env.make_coll(comm, 20000, TypeFp32, OpSum, "abort with a held packet");
+    foreach (comm.member[r]) expect_failure(coll, comm.member[r], cause_bit(CauseAbortPkt));
+    expect_failure(coll, origin, cause_bit(CauseFirmware));
+    model_outcome(coll, FaultFirmware, 1);
+    env.post_all(coll, 20);
+
+    // Ingress held from the head of the first data packet of step 1 or later
+    start = now();
+    while (!seen && now() - start < CollLimit) begin
+      kz_axis_in_req_t request;
+      kz_ar_head_t head;
+      kz_ar_data_fields_t data;
+      env.wait_cycles(1);
+      request = env.pins[origin].rtr_in_req;
+      head = head_of(request.tdata);
+      data = kz_ar_data_fields_t'(head.fields[$bits(kz_ar_data_fields_t)-1:0]);
+      seen = request.tvalid === 1'b1 && request.tuser.first && request.tdata[HeaderWidth] &&
+          head.kind == KindData && data.step != 0;
+    end
+    if (!seen) begin
+      tb_error($sformatf("engine %0d sent no data packet of a later step", origin));
+      return;
+    end
+    env.network.ingress_held[origin] = 1;
+    $display("cycle %0d: router ingress of engine %0d held", now(), origin);
+    env.wait_cycles(40);
+    env.fw[origin].abort();
+
+    start = now();
+    while (!coll.done.exists(origin) && now() - start < CollLimit) env.wait_cycles(8);
+    if (!coll.done.exists(origin)) tb_error($sformatf("engine %0d wrote no record with its ingress held", origin));
+    env.wait_cycles(200);
+    if (env.pins[origin].rtr_in_req.tvalid !== 1'b1)
+      tb_error($sformatf("engine %0d had nothing waiting at its held ingress, so the test missed its purpose",
+                         origin));
+    env.network.ingress_held[origin] = 0;
+    $display("cycle %0d: router ingress of engine %0d open again", now(), origin);
+
+    env.wait_coll(coll, CollLimit);
+    check_halted(comm, coll.number);
+    recover(comm, coll.number + 1);
+  endtask
+
+  // One member rings ten retry periods after the others, on chunks of a few pieces. Its
+  // predecessor then issues pieces of later steps while every packet it sends meets a wait, and
+  // only the resends of its oldest packet, each answered by a wait, keep it from the retry limit.
+  // The cases vary the chunk and the memory latency, and each starts from reset.
+  task late_small_chunks();
+    int unsigned pieces[] = '{9, 10, 11, 12, 10, 13};
+    int unsigned latency[] = '{40, 40, 40, 40, 100, 100};
+    int unsigned period;
+    if (!need(4, "late doorbell on small chunks")) return;
+    env.retx_time = 256;
+    env.retry_limit = 4;
+    period = env.retx_time * env.retry_limit;
+    env.required.push_back(CntWaitSent);
+    env.required.push_back(CntRetransmit);
+    // Once a case has failed, the cases after it would only pile up refusals and time-outs
+    for (int i = 0; i < pieces.size() && error_count == 0; i++) begin
+      kz_ar_tb_comm comm;
+      kz_ar_tb_coll coll;
+      string name = $sformatf("late doorbell, chunks of %0d pieces, memory latency %0d", pieces[i], latency[i]);
+      env.reset_all();
+      for (int e = 0; e < env.engines; e++) env.memory[e].latency_mean = latency[i];
+      comm = env.make_comm(4, 1, 1, first_engines, $urandom_range(65535, 0));
+      env.form(comm);
+      coll = env.make_coll(comm, pieces[i] * PieceBytes, TypeFp32, OpSum, name);
+      for (int r = 0; r < 3; r++) env.post(coll, comm.member[r]);
+      env.wait_cycles(10 * period);
+      env.post(coll, comm.member[3]);
+      env.wait_coll(coll, CollLimit, name);
+    end
   endtask
 endclass
