@@ -1,15 +1,32 @@
 #!/usr/bin/env bash
 # Proves a patched tree equal to the design with one eqy configuration, once for
-# each parameter set its "# parameters:" line names.
+# each parameter set its "# parameters:" line names, or with one SymbiYosys
+# miter (.sby) in prove mode.
 # Usage: prove.sh CONFIG GOLD_ROOT GATE_ROOT WORK_DIR
 set -u
 config=$1
 gold=$2
 gate=$3
 work=$4
-name=$(basename "$config" .eqy)
 mkdir -p "$work"
 
+# SymbiYosys miter, which counts only as a full pass of k-induction or PDR
+if [ "${config##*.}" = sby ]; then
+  name=$(basename "$config" .sby)
+  sed -e "s#@GOLD@#$gold#g" -e "s#@GATE@#$gate#g" "$config" > "$work/$name.sby"
+  start=$SECONDS
+  (cd "$work" && sby -f "$name.sby" > "$name.log" 2>&1)
+  rc=$?
+  if [ $rc -eq 0 ] && grep -qx "mode prove" "$work/$name.sby" &&
+      grep -q "DONE (PASS, rc=0)" "$work/$name.log"; then
+    echo "$name: proved equivalent ($((SECONDS - start)) s)"
+    exit 0
+  fi
+  echo "$name: NOT PROVED, sby exit $rc, see $work/$name.log ($((SECONDS - start)) s)"
+  exit 1
+fi
+
+name=$(basename "$config" .eqy)
 sets=$(sed -n 's/^# parameters: *//p' "$config")
 [ -n "$sets" ] || sets=default
 
@@ -23,7 +40,7 @@ for set in $sets; do
   sed -e "s#@GOLD@#$gold#g" -e "s#@GATE@#$gate#g" -e "s#@PARAMS@#$params#g" \
     "$config" > "$work/$job.eqy"
   start=$SECONDS
-  (cd "$work" && eqy -f "$job.eqy" > "$job.log" 2>&1)
+  (cd "$work" && eqy -f -j "$(nproc)" "$job.eqy" > "$job.log" 2>&1)
   rc=$?
 
   # Only a full pass counts, an undecided or failed partition does not
