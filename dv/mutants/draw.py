@@ -127,49 +127,43 @@ def read_rows(path):
                                    delimiter="\t"))
 
 
-def follow(root, table, drop_gone):
+def follow(root, table):
     """Move each row whose line no longer reads as its old text to the one line that does.
 
-    A row whose old text is missing or found more than once stays where it is and is
-    printed as gone. With drop_gone it moves to removed.tsv instead."""
+    Lines are compared with their runs of spaces taken as one. A row whose old text is
+    missing or found more than once stays where it is and is printed as gone: its fault
+    then goes by hand onto the line that now does its job, and the row leaves the table
+    only if that logic has left the design."""
     rows = read_rows(table)
-    kept, gone = [], []
+    gone = []
     for row in rows:
         path = os.path.join(root, row["file"])
         lines = []
         if os.path.exists(path):
             with open(path) as source:
-                lines = [text.strip() for text in source.read().splitlines()]
+                lines = [" ".join(text.split()) for text in source.read().splitlines()]
         number = int(row["line"])
-        if lines[number - 1:number] == [row["old"]]:
-            kept.append(row)
+        old = " ".join(row["old"].split())
+        if lines[number - 1:number] == [old]:
             continue
-        places = [index for index, text in enumerate(lines, 1) if text == row["old"]]
+        places = [index for index, text in enumerate(lines, 1) if text == old]
         if len(places) == 1:
             print("%s moved: %s:%d -> %d" % (row["id"], row["file"], number, places[0]))
             row["line"] = str(places[0])
-            kept.append(row)
+            if lines[places[0] - 1] != row["old"]:
+                print("%s: the spacing of its line changed, its old and new text need the new spacing"
+                      % row["id"])
         else:
             found = "not found" if not places else "found at lines " + ", ".join(map(str, places))
             print("%s gone: %s:%d, old text %s" % (row["id"], row["file"], number, found))
             gone.append(row)
-            if not drop_gone:
-                kept.append(row)
     with open(table, "w", newline="") as handle:
         handle.write(TITLE)
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
-        writer.writerows(kept)
-    if drop_gone and gone:
-        removed = os.path.join(os.path.dirname(table), "removed.tsv")
-        with open(removed, "a", newline="") as handle:
-            writer = csv.DictWriter(handle, fieldnames=FIELDS + ["reason"], delimiter="\t",
-                                    lineterminator="\n")
-            for row in gone:
-                writer.writerow(dict(row, reason="line gone: the logic was rewritten"))
-    print("followed %d rows: %d gone%s" % (len(rows), len(gone),
-                                           ", moved to removed.tsv" if drop_gone and gone else ""))
-    return 0
+        writer.writerows(rows)
+    print("followed %d rows: %d gone" % (len(rows), len(gone)))
+    return 1 if gone else 0
 
 
 def pick_spread(rows, order, count, kind_only):
@@ -260,13 +254,11 @@ def main():
     parser.add_argument("--per-file", type=int, default=2)
     parser.add_argument("--follow", action="store_true",
                         help="only move rows to the one line that now holds their old text")
-    parser.add_argument("--drop-gone", action="store_true",
-                        help="with --follow, move rows whose text is gone to removed.tsv")
     args = parser.parse_args()
 
     table = os.path.join(args.root, args.table)
     if args.follow:
-        return follow(args.root, table, args.drop_gone)
+        return follow(args.root, table)
     existing = read_rows(table)
     taken = {(row["file"], int(row["line"])) for row in existing}
 
