@@ -36,7 +36,7 @@ class kz_link_tb_tests;
       "link_retrain_last_lane_a", "link_retrain_last_lane_b", "link_retrain_not_ready_a",
       "link_retrain_not_ready_b", "link_config_back_a", "link_config_back_b", "link_partner_restart_a",
       "link_partner_restart_b", "link_nak_wrap", "link_nak_timer_race", "link_retrain_replay_count",
-      "link_spare_set":
+      "link_spare_set", "link_nak_retrain":
         return 1;
       default: return 0;
     endcase
@@ -126,6 +126,7 @@ class kz_link_tb_tests;
       "link_nak_wrap": replay.nak_wrap();
       "link_nak_timer_race": replay.nak_timer_race();
       "link_retrain_replay_count": replay.retrain_replay_count();
+      "link_nak_retrain": replay.nak_retrain();
       "link_spare_set": spare_set();
       default: begin
         tb_error($sformatf("unknown test %s", name));

@@ -1,4 +1,5 @@
-// Directed tests of NAK ranges, of a NAK against a timer replay and of a retrain amid replays
+// Directed tests of NAK ranges, of a NAK against a timer replay, of a retrain amid replays and of a
+// gap held across a retrain
 
 class kz_link_tb_replay;
   kz_link_tb_env   env;
@@ -342,5 +343,59 @@ class kz_link_tb_replay;
     env.read_counter(EndB, CntNakSent, naks_sent);
     if (naks_received != naks_sent)
       tb_error($sformatf("%s: B sent %0d NAKs and A received %0d", what, naks_sent, naks_received));
+  endtask
+
+  // One flit from A lost and B's NAK of it lost as well, then a retrain at B before the NAK is
+  // due again. The resume from B's rx_expect fills the gap, and B's repeat timer starts again on
+  // its entry to Active, so B sends no NAK after the retrain.
+  task nak_retrain();
+    int unsigned tag;
+    int unsigned entries;
+    int unsigned naks;
+    int unsigned entry;
+    int unsigned start;
+    env.min_flits = 300;
+    tests.bring_up();
+    wait_acked(500, "after bring-up");
+    clear_replay_counters();
+    env.scoreboard.log_tags = 1;
+
+    // Lost flit and lost NAK
+    tag = env.router[EndA].next_tag();
+    env.phy[EndA].corrupt_match = MatchTag;
+    env.phy[EndA].corrupt_value = tag;
+    env.phy[EndA].corrupt_left = 1;
+    env.phy[EndB].corrupt_match = MatchNak;
+    env.phy[EndB].corrupt_left = 1;
+    send_singles(3, "flits with a gap");
+    tests.wait_until_corrupted(EndA, 200, "data flit");
+    tests.wait_until_corrupted(EndB, 200, "NAK");
+
+    // Retrain at B while the gap is open
+    entries = env.phy[EndB].active_entries;
+    naks = env.phy[EndB].nak_flits;
+    env.request_retrain(0, 1);
+    start = now();
+    while (env.phy[EndB].active_entries == entries && now() - start < kz_link_tb_tests::ActiveLimit)
+      env.wait_cycles(1);
+    if (env.phy[EndB].active_entries == entries) tb_error("B sent no link flits after the retrain");
+    entry = env.phy[EndB].entry_cycle;
+    while (now() < entry + 2 * KzLlDefaultCfg.NakRepeat) env.wait_cycles(1);
+
+    if (env.phy[EndB].nak_flits != naks)
+      tb_error($sformatf("B sent %0d NAKs in the %0d cycles after its entry to Active at cycle %0d, expected none",
+                         env.phy[EndB].nak_flits - naks, now() - entry, entry));
+    if (!env.scoreboard.tag_latency.exists(tag)) tb_error($sformatf("flit %08h not delivered after the retrain", tag));
+    check_counter(EndB, CntNakSent, 1, "gap across a retrain");
+    check_counter(EndA, CntNakReceived, 0, "gap across a retrain");
+    check_counter(EndA, CntReplayNak, 0, "gap across a retrain");
+    check_counter(EndA, CntReplayTimer, 0, "gap across a retrain");
+
+    env.traffic(50);
+    env.wait_cycles(1500);
+    env.quiesce();
+    tests.expect_retrains(EndA, 0, 0, 0, 0, 1);
+    tests.expect_retrains(EndB, 0, 0, 0, 1, 0);
+    for (int side = 0; side < 2; side++) tests.expect_no_downs(side);
   endtask
 endclass

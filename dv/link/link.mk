@@ -85,11 +85,12 @@ $(eval $(call link_test,partner_restart_b,60,))
 $(eval $(call link_test,ack_beyond_send,41,))
 $(eval $(call link_test,flag_lost,42,))
 
-# NAK ranges, NAK against timer replay, retrain amid replays, spare and down sets
+# NAK ranges, NAK against timer replay, retrain amid replays, spare and down sets, gap across a retrain
 $(eval $(call link_test,nak_wrap,61,))
 $(eval $(call link_test,nak_timer_race,62,))
 $(eval $(call link_test,retrain_replay_count,63,))
 $(eval $(call link_test,spare_set,64,))
+$(eval $(call link_test,nak_retrain,65,))
 
 # Random mixes on fixed seeds
 $(eval $(call link_test,random_1,101,))
@@ -105,7 +106,7 @@ LINK_TESTS := smoke rate_x4 rate_x2 rate_x1 latency_p1 latency_p3 crc_one error_
   retrain_limit train_timeout enable_skew regs irq random_1 random_2 random_3 ack_beyond_send flag_lost \
   disable_train_a disable_train_b disable_retrain_a disable_retrain_b retrain_lane_a retrain_lane_b \
   retrain_last_lane_a retrain_last_lane_b retrain_not_ready_a retrain_not_ready_b config_back_a config_back_b \
-  partner_restart_a partner_restart_b nak_wrap nak_timer_race retrain_replay_count spare_set
+  partner_restart_a partner_restart_b nak_wrap nak_timer_race retrain_replay_count spare_set nak_retrain
 
 .PHONY: test-link test-link-verilator perf-link
 
