@@ -71,19 +71,29 @@ PY
   fi
 }
 
-# Rows in parallel, at most jobs_max at a time
+# Rows in parallel, at most jobs_max at a time. The rows with a proof take longest,
+# so they start first.
 ids=()
+rows=()
 while IFS=$'\t' read -r id file line kind old new test; do
   case $id in id | "#"*) continue ;; esac
   if [ -n "${MUTANT_IDS:-}" ] && ! grep -qw "$id" <<< "$MUTANT_IDS"; then
     continue
   fi
   ids+=("$id")
+  if grep -q "^$id	" "$root/dv/mutants/equivalent.tsv" 2>/dev/null; then
+    rows=("$id	$file	$line	$kind	$old	$new	$test" "${rows[@]}")
+  else
+    rows+=("$id	$file	$line	$kind	$old	$new	$test")
+  fi
+done < "$table"
+for row in "${rows[@]}"; do
+  IFS=$'\t' read -r id file line kind old new test <<< "$row"
   while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do
     wait -n
   done
   run_row "$id" "$file" "$line" "$kind" "$old" "$new" "$test" &
-done < "$table"
+done
 wait
 
 # Counts in table order. A row without a verdict crashed its runner and counts as not run.
