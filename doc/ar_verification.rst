@@ -517,6 +517,43 @@ fault's outcome. Halt clear must clear ``ERR_INFO.valid``, and after a new
        first expiry must send each again, oldest first, within half a period
        of its first resend and with no resend after it.
      - Waits, retransmission and probes
+   * - ``ar_counters``
+     - 4
+     - 2 x 2 x 1 in five stages: drops, late copies, ejections and host
+       packets with the collective bit; a member 4,000 cycles late; a member
+       with slow memory; stale and malformed packets injected; a write error
+       with its abort flood and the recovery. After each stage every counter
+       of every member is compared with what the network took at ingress and
+       delivered at egress: exactly where the counter is defined exactly, the
+       receive counts with or without ejected packets and kinds 6 and 7,
+       which the specification leaves open, and duplicates and early packets
+       as bounds. Stale packets are exact in a stage with no halt clear and
+       no ``COLL_START`` write.
+     - Counters
+   * - ``ar_flood_ring_one``
+     - 4
+     - aborts on 1 x 1 x 1, 4 x 1 x 1, 1 x 4 x 1, 2 x 1 x 2 and 1 x 1 x 4, with
+       the neighbour registers of a ring of one holding the member itself or
+       other nodes. Every abort goes to a neighbour in a ring larger than one
+       and names the failed collective, every other member relays once to
+       each such neighbour, the origin sends to each at least once, and
+       ``CNT_ABORT_SENT`` and ``CNT_ABORT_RELAYED`` agree with the network.
+     - Errors
+   * - ``ar_abort_held_packet``
+     - 4
+     - a ring of four whose member stops its router ingress in the middle of
+       a forwarded data packet of a later step, then takes ``CTRL.abort``. The
+       ingress opens once the record is written, the rest of the packet
+       leaves, and a recovery collective completes.
+     - Errors
+   * - ``ar_late_small_chunks``
+     - 4
+     - a ring of four whose last member rings ten retry periods late, on
+       chunks of 9 to 13 pieces at memory latency 40 or 100, six cases each
+       from reset. The member before it issues pieces of later steps that all
+       meet waits, and only the resends of its oldest packet keep it within
+       the retry limit. Every collective completes.
+     - Waits, retransmission and probes
 
 Random mixes
 ~~~~~~~~~~~~

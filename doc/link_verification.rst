@@ -113,7 +113,8 @@ Tests by feature
        replay buffer's wrap, at every first number), ``link_nak_timer_race``
        (a NAK swept across the load of the timer's replay of the same flit),
        ``link_retrain_replay_count`` (a retrain swept across a run of NAK
-       replays)
+       replays), ``link_nak_retrain`` (a retrain while a gap is open, after
+       which the NAK repeat waits its full time from the entry to Active)
    * - Model counterexamples
      - ``link_ack_beyond_send`` (an ack beyond ``tx_send`` after a retrain),
        ``link_flag_lost`` (``FLAG_COUNT`` - 1 flagged sets lost in a row), from

@@ -442,3 +442,128 @@ one input port and reports the longest gap between its flits against 18. A
 single link cannot keep an escape lane requesting in every cycle, because the
 credit loop of the escape lane is longer than its 10 slots, so that test stays
 well inside the bound.
+
+Mutant table
+~~~~~~~~~~~~
+
+The table (``dv/mutants/table.tsv``) was drawn by ``dv/mutants/draw.py`` in
+four draws: 30 rows across the router's units, 12 more from the deadlock
+detector, route table, link monitor, event FIFO, counters and minimal route,
+15 from the link layer and 15 from the all-reduce engine. Single rows were
+drawn in place of rows that left, as the second table below lists. Each row holds the
+line's old and new text and the test that must fail. ``make mutants`` runs
+every row, four at a time, and prints one line a row and the counts. It fails
+when a row survives without a passing proof, when more than two rows are
+waived, when a row's line no longer reads as its old text, or when a row's
+test is not in ``dv/mutants/enabled.txt``. A kill is a failure of the test's
+checks, of an RTL assertion or of the testbench's cycle watchdog. A build
+error or a wall-clock time-out is not a kill.
+
+A survivor is killed by a new or extended test, which the row then names, or
+proved equivalent. ``dv/mutants/equivalent.tsv`` names each proof, and the
+runner runs it again on the patched copy for every run. At most two
+survivors may be waived with a reason (``dv/mutants/waived.tsv``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 28 60
+
+   * - Row
+     - Proof or waiver
+     - Reason
+   * - M33
+     - eqy on the input lane, six parameter sets
+     - ``show_body_q`` is read only together with ``body_written_q``, and both
+       are loaded at the first clock after reset
+   * - M73
+     - eqy on the combine path behind a model of the scheduler's phase
+       register, with the partition of the start flag's readers proved by PDR
+     - the phase's valid bit resets to 0, so the start flag is cleared at the
+       first clock after reset before anything reads it
+   * - M78
+     - SymbiYosys miter of the design's and the patched transmit walker under
+       the transmitter's stream tracking, k-induction
+     - the walker is read only while the stream is active, and every start
+       empties the queue that the patched walker keeps between phases. That
+       the transmitter reads nothing else of the walker was established by
+       reading ``kz_ar_tx``, not by the proof
+   * - M56
+     - eqy on the link controller and the transmit lanes joined as in
+       ``kz_link``, every other controller input free, PDR after signal
+       correspondence
+     - the lanes read ``lane_carries`` only with a flit to send, and the
+       controller sends flits only in Active, where the width is never none
+   * - M53
+     - waived, not proved
+     - the present bit it clears is already clear whenever only the mutant
+       clears it, for a partner that keeps to the replay window. eqy runs on
+       the receiver were stopped undecided
+
+A row leaves the table only when its fault does not build or its line is gone,
+and ``dv/mutants/removed.tsv`` keeps it with the reason. When the line was
+rewritten but the logic it faulted is still in the design, the row comes back
+under its own id, with the same fault on the line that now does the same job.
+``draw.py --follow`` moves rows whose text has moved and prints the rows whose
+line is gone; it no longer moves those out of the table. No row's fault has
+been rewritten in place.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 14 34
+
+   * - Row
+     - Why it left
+     - Drawn in its place
+     - Now
+   * - M10
+     - its fault did not build, because the egress depth check evaluates the
+       function it sat in
+     - M31
+     - out: the egress has since lost its control lane buffer, whose depth the
+       line chose
+   * - M09
+     - the lookup request's phase and epoch were moved to the candidate register
+     - M32 and M33, for M09 and M23
+     - back on the epoch select of the candidate (the phase select beside it is
+       not faulted, because a row holds one line)
+   * - M23
+     - the register refusal was rewritten over a decoded select
+     - M32 and M33, for M09 and M23
+     - back on the refusal, as ``!select.radix``
+   * - M12, M14, M15, M21, M28
+     - the lines were rewritten: deadlock detection per lane, the counters in
+       a block of their own (``kz_counters``), a change of spacing alone in a
+       reset, the lookup response joined onto one line, and a reroute priority
+       in the order queue's load
+     - M34 to M38
+     - back. M12 has the same line and fault as M39, and M14 the same as M48
+   * - M06
+     - the switch allocator's adaptive wait was rewritten as a clear condition
+     - M67 (drawn as M51 on a branch and renumbered when it merged)
+     - back, with the fault's ``&&`` to ``||`` written as ``||`` to ``&&`` on
+       the negated condition
+   * - M64
+     - the link receiver's NAK repeat timer was rewritten
+     - M66
+     - back on the timer's restart, which no longer holds the progress term,
+       and killed by ``link_nak_retrain``
+   * - M51
+     - the link transmitter's NAK_SENT count moved to the flit's last chunk
+     - M83
+     - back on the count at the last chunk
+
+Some rows name another test than the one they were drawn with, a test that
+kills them: M51 and M60 (``link_smoke``), M52 (``link_replay_timer``), M57
+(``link_rate_x1``), M63 (``link_replay_count_mixed``), M64
+(``link_nak_retrain``), M65 (``link_regs``), M71 (``ar_addr_carry``), M76
+(``ar_abort_held_packet``), M77 (``ar_counters``), M79
+(``ar_late_small_chunks``) and M82 (``ar_flood_ring_one``). Every other row
+names the test that the draw gave it.
+
+Two of these kills are narrower than the others. ``ar_abort_held_packet``
+catches M76 through the forward queue's own assertions (a slot read and freed
+after the flush had freed it), not through its checks at the ports.
+``ar_late_small_chunks`` catches M79 when the stuck new packet keeps out the
+resend that a waiting sender needs, which depends on timing: 9 of 24 settings
+of chunk length and memory latency tried caught it, and the test runs six of
+them, each from reset.

@@ -67,7 +67,7 @@ of the specification is built.
 | `dv/` | unit testbenches (`dv/unit`), network testbench (`dv/tb`), link layer testbench (`dv/link`), all-reduce engine testbench and reference model (`dv/ar`), gate-level tests (`dv/gate`), coverage (`dv/cov`), mutants, test inputs |
 | `doc/` | interface specification, microarchitecture, design review, epoch protocol, test plan, the link layer's interface specification, microarchitecture, replay model and test plan (`doc/link_*.rst`), and the all-reduce engine's (`doc/ar_*.rst`) |
 | `model/` | Murphi models of the table-epoch protocol and of the link replay protocol |
-| `formal/` | SymbiYosys proofs and their harnesses, and the equivalence proof of one mutant |
+| `formal/` | SymbiYosys proofs and their harnesses, and the equivalence proofs of mutants (`formal/equiv`) |
 | `syn/` | timing constraints, layout settings for ASAP7 (`syn/asap7`) and the layout report reader |
 | `sw/include/` | C register headers of the router, the link layer and the all-reduce engine |
 | `tools/` | everything that names the team's tools; see `tools/README.rst` |
@@ -147,7 +147,7 @@ simulator with fixed seeds, on 4x4x1 (z links absent) or 4x4x4 as stated.
 | Line and branch coverage of `rtl/`, full build | at least 90% each | lines 99.3% (1,893 of 1,906), branches 97.3% (649 of 667), over the unit testbenches of seven units and every network test of `make test-net` in Verilator, with the exclusions of `dv/cov/exclusions.txt` | `make coverage` |
 | Cover points of the test plan | each hit or listed with a reason | 155 of 170 bins hit, the other 15 listed in `dv/cov/points/known.txt` with their reasons (8 cannot occur, 7 are reachable but not hit, see the known issues) | `make coverage` |
 | Formal proofs | proved, or bounded with the depth stated | 17 jobs pass: 13 proofs (input lane credits, order at depth 2 and what it shows, output port credit bounds, allocator exclusive ownership, switch allocator fairness (a firm adaptive request that keeps its output is granted within 22 cycles), reconfiguration controller bank rules and drain check, escape lookup by its own bank, mailbox receive FIFO, event FIFO) and 4 bounded checks (input lane order at depth 4 to 15 cycles, held heads to 14, switch order to 7, progress to 12) | `make formal` |
-| Mutants | each killed, or proved equivalent, at most two waived | 72 rows, 42 in the router, 15 in the link layer and 15 in the all-reduce engine (M51 left the table when its line was rewritten, and M83 was drawn from the same link file in its place). In CI: 58 killed (the router's and the link layer's 54 and the engine's M68, M69, M70 and M71), one (M33) proved equivalent with eqy, two waived with a reason each (M53, M56, both in the link layer), and the engine's other 11 rows not enabled (see the engine's known issues) | `make mutants` |
+| Mutants | each killed, or proved equivalent, at most two waived | 82 rows, 50 in the router, 17 in the link layer and 15 in the all-reduce engine, every row run: 77 killed, four proved equivalent (M33, M56 and M73 with eqy, M78 with a SymbiYosys miter), one waived with a reason (M53). Ten rows whose lines were rewritten came back on the lines that now do their jobs (M06, M09, M12, M14, M15, M21, M23, M28, M51, M64); M10 stays out, see `doc/verification.rst` | `make mutants` |
 
 The layout is timed after extraction of the routed wires, with propagated
 clocks. The reset is timed from clock tree synthesis on, once placement has
@@ -473,10 +473,13 @@ testbench. The items below are checks not yet run, limits and weaknesses.
   `link_up` skew: the restarting partner's drop reaches the other end only
   through its test sets, about 40 cycles later, because the direction that would
   carry its down sets is the garbled one.
-- Two link mutants are waived with a written reason each
-  (`dv/mutants/waived.tsv`): M53 in the receiver and M56 in the transmit lanes
-  change logic whose effect no input sequence of the link layer can show. Both
-  reasons are argued, not proved.
+- One link mutant, M53 in the receiver, is waived with a written reason
+  (`dv/mutants/waived.tsv`): it clears a present bit that is already clear
+  whenever only the mutant clears it. The reason is argued, not proved. It
+  rests on a partner that keeps to the replay window, and eqy runs on the
+  receiver alone (one merged partition by PDR for up to 85 minutes,
+  k-induction to depth 36) were stopped undecided. M56, waived before, is
+  now proved equivalent.
 - The replay model checks drops and resets of one end only at the smaller size
   (two credits). At three credits with a drop, and with two flits in flight in
   both directions, the runs did not finish within their time and were stopped.
@@ -553,7 +556,7 @@ not measured again (`make perf-ar` and `make perf` were not run). The rows of
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Reduction rate | 128 bits per cycle in each type | one flit per cycle, back to back, in every type and operation (3,000,000 flits checked against the reference arithmetic) | `make test-unit` (`unit_ar_reduce`) |
-| Engine tests | all pass | 66 of 66: every type and operation with special values, rings of 1, 2, 3 and 16, shapes 4x4x1, 1x4x4 and 4x1x4, copy, in place and apart, uneven and empty chunks, back to back, a scattered 7 x 2 x 1 grid, buffers across every address boundary from 2^12 to 2^47 and up to the top of the space, drops, reordering, late and held-back packets, late doorbell, partner behind, stale and ejected packets, every error cause, abort flood and halt, reset of one engine, APB in the first cycle after reset, random mixes, and the directed cases of a queued collective after a communicator change, retry counting over replies, sends after a failure, an abort at a halt clear, repeated acks, a ninth beat without TLAST, ready in reset and packets lost past the window's slot wrap | `make test-ar` |
+| Engine tests | all pass | 70 of 70: every type and operation with special values, rings of 1, 2, 3 and 16, shapes 4x4x1, 1x4x4 and 4x1x4, copy, in place and apart, uneven and empty chunks, back to back, a scattered 7 x 2 x 1 grid, buffers across every address boundary from 2^12 to 2^47 and up to the top of the space, drops, reordering, late and held-back packets, late doorbell, partner behind, stale and ejected packets, every error cause, abort flood and halt, reset of one engine, APB in the first cycle after reset, random mixes, and the directed cases of a queued collective after a communicator change, retry counting over replies, sends after a failure, an abort at a halt clear, repeated acks, a ninth beat without TLAST, ready in reset, packets lost past the window's slot wrap, every event counter against the packets the network saw, aborts on rings of one, an abort while a forwarded packet stands half sent at a held ingress, and a late doorbell on chunks of a few pieces | `make test-ar` |
 | Bus bandwidth, 1 MiB fp32 sum, 16 engines in 4x4, memory latency 100 | at least 11 bytes/cycle/node (set for 4x4x4 routers) | 11.13 bytes/cycle/node on the network model | `make perf-ar` (`ar_perf_bandwidth`) |
 | 256-byte fp32 all-reduce, memory latency 100 | at most 3,000 cycles on 4x4x4 routers | 2,618 cycles on 4x4x4 routers on link models, no probe and no retransmission; 1,693 to 1,889 cycles on 16 engines in 4x4 on the network model | `make perf` (`ar_latency`), `make perf-ar` (`ar_perf_latency`) |
 | All-reduce of every type and operation on 4x4x1 routers, 1 to 513 elements, in place and apart, three at a time from the queue | every node's bits equal to the reference | 9 collectives exact at all 16 nodes, host traffic intact | `make test-net` (`ar_types`) |
@@ -561,37 +564,37 @@ not measured again (`make perf-ar` and `make perf` were not run). The rows of
 | A node dying in mid-collective, 4x4x1 | every survivor halts with the collective's number within the receive timeout plus twice the retry limit times the retransmit time plus 2,000 cycles; the next collective on the live nodes completes | the last survivor halted 8,402 cycles after the death (bound 22,480), every survivor's first-error record names the same collective, and the next collective on a 5 x 3 grid of the 15 live nodes was exact | `make test-net` (`ar_node_death`) |
 | Epoch change with THROTTLE_GAP 20 under a collective and host traffic, ejections forced, 4x4x1 | engine packets ejected are dropped and recovered, a reinjected host packet waits at most one gap and one packet, results exact | 6 engine packets ejected, each counted by the engine and recovered, 157 host packets reinjected, longest wait 20 cycles (bound 31), results exact | `make test-net` (`ar_epoch`) |
 | Host traffic at 0.2 flits/node/cycle during collectives, 4x4x1 | no host packet lost or changed, collectives correct | 9,727 host packets delivered intact, 3 collectives exact | `make test-net` (`ar_host_load`) |
-| Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack | worst setup slack -90.2 ps (seed 0, 142 endpoints), -113.5 ps (seed 1, 4 endpoints), -94.2 ps (seed 2, 110 endpoints); the worst path at seeds 0 and 2 is an event counter, at seed 1 the router's TREADY into the host buffer. The read and write addresses have at least 211 ps over seeds 0 to 38 | `make synth-ar`, `SYNTH_SEED=1`, `SYNTH_SEED=2` |
-| Cells and area after synthesis | | 106,511 cells (26,230 registers, 26 register-file macros), 19,490 um2 (seed 0) | `make synth-ar` |
-| Mutants of the engine | each killed, or proved equivalent | 15 rows drawn: M68 to M72, M74 and M80 killed; M73, M76 to M79 and M82 survived; M75 and M81 not run. Only the rows of `ar_host_load`, `ar_regs` and `ar_addr_carry` run in CI | `make mutants`, the other rows run by hand |
+| Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack | worst setup slack -95.8 ps (seed 0, 16 endpoints), -56.9 ps (seed 1, 7 endpoints), -48.7 ps (seed 2, 8 endpoints); the worst path at seeds 0 and 2 is an event counter, at seed 1 the combine walker's chunk offset. The read and write addresses had at least 211 ps over seeds 0 to 38 on the tree before the receiver's duplicate mend | `make synth-ar`, `SYNTH_SEED=1`, `SYNTH_SEED=2` |
+| Cells and area after synthesis | | 106,625 cells (26,230 registers, 26 register-file macros), 19,499 um2 (seed 0) | `make synth-ar` |
+| Mutants of the engine | each killed, or proved equivalent | 15 rows, all run in CI: 13 killed (M76, M77, M79 and M82 by the tests written for them, `ar_abort_held_packet`, `ar_counters`, `ar_late_small_chunks` and `ar_flood_ring_one`), M73 proved equivalent with eqy and M78 with a SymbiYosys miter, none waived | `make mutants` |
 
 ### Known issues of the all-reduce engine
 
 The engine is built complete and passes its tests, but it is not yet closed:
-coverage, formal proofs, layout and the rest of its mutants are still to do.
+coverage, formal proofs and layout are still to do.
 
-- Synthesis misses 533 MHz by 90.2 ps at seed 0, 113.5 ps at seed 1 and
-  94.2 ps at seed 2 with ideal clocks (`make synth-ar` on the current tree),
-  and at every seed from 0 to 38 (`make synth-ar SYNTH_SEED=n`, run by hand:
-  worst -137.6 ps, best -21.6 ps, median -57.8 ps). The failing paths move
-  from seed to seed, because synthesis builds ripple-carry adders wherever its
-  estimate shows spare time and buffers wide fan-outs differently each run.
-  Over those 39 seeds the combine walker's chunk offset fails in 36, the event
-  counters' saturating add (the counter block shared with the router) in 28,
-  the transmit walker's piece in 21 and the planner in 17. At seeds 0 and 2
-  the worst path is an event counter, 34 cells. At seed 1 it runs from the
-  router's ingress TREADY, which the local-port budget shared with the router
-  delivers 1,300 ps after the edge, into the host buffer: the 576 ps left to
-  the engine there are 113.5 ps short. The read and write addresses keep at
-  least 211 ps at every one of those seeds. No layout has been run.
-- Eight of the 15 engine mutant rows survive their test or were not run: M73
-  (the combine path's start flag reset), M76 (a forward queue flush that keeps
-  ready slots; at a phase end the queue holds none, so this is likely
-  equivalent, not proved), M77 (the probe counter), M78 (the walker's start on
-  a flush), M79 (the packet queue's spare entry), M82 (abort targets of rings
-  of one) and the unrun M75 and M81. Their tests, `ar_random_1` and
-  `ar_err_flood_halt`, are not enabled for mutants in CI until each has a test
-  or a proof. No waiver is left in the table.
+- Synthesis misses 533 MHz by 95.8 ps at seed 0, 56.9 ps at seed 1 and
+  48.7 ps at seed 2 with ideal clocks (`make synth-ar` on the current tree).
+  On the tree before the receiver's duplicate mend it missed at every seed
+  from 0 to 38 (`make synth-ar SYNTH_SEED=n`, run by hand: worst -137.6 ps,
+  best -21.6 ps, median -57.8 ps); that sweep was not run again. The failing
+  paths move from seed to seed, because synthesis builds ripple-carry adders
+  wherever its estimate shows spare time and buffers wide fan-outs
+  differently each run. Over those 39 seeds the combine walker's chunk offset
+  failed in 36, the event counters' saturating add (the counter block shared
+  with the router) in 28, the transmit walker's piece in 21 and the planner in
+  17, and the read and write addresses kept at least 211 ps at every seed. On
+  the current tree the worst path at seeds 0 and 2 is an event counter and at
+  seed 1 the combine walker's chunk offset. The router's ingress TREADY, which
+  the local-port budget shared with the router delivers 1,300 ps after the
+  edge, left the engine 113.5 ps short into the host buffer at seed 1 before
+  the mend. No layout has been run.
+- While the ack count is capped below a stored packet, the sender sees that
+  packet as missing, because the ack's bitmap starts above the count, and
+  sends it again at each expiry. This costs link time while a member combines
+  slowly (`ar_counters`, the stages with slow memory). The receiver counted
+  such a copy as stale, without the ack a duplicate forces, when it found no
+  free slot; that is mended on the current tree.
 - The engine's testbench and network build were run in Verilator only in part:
   the engine testbench's Verilator build takes over 30 minutes, so its tests
   run in the simulator alone in CI, and its lines are not in any coverage
