@@ -499,6 +499,12 @@ survivors may be waived with a reason (``dv/mutants/waived.tsv``).
        clears it, for a partner that keeps to the replay window. eqy runs on
        the receiver were stopped undecided
 
+The proof tops of M56, M73 and M78 repeat a little of the design around the
+unit: the connection of the link controller to the transmit lanes, the
+scheduler's phase register, and the transmitter's stream tracking. A change to
+that logic in the design is not followed by the proof and must be copied into
+its top by hand.
+
 A row leaves the table only when its fault does not build or its line is gone,
 and ``dv/mutants/removed.tsv`` keeps it with the reason. When the line was
 rewritten but the logic it faulted is still in the design, the row comes back
