@@ -11,7 +11,9 @@
 SBY ?= sby
 FORMAL_TIMEOUT ?= 900
 FORMAL_DIR := $(BUILD_DIR)/formal
-FORMAL_SBY := $(sort $(wildcard $(KZ_ROOT)/formal/*/*.sby))
+# formal/equiv holds the mutant equivalence proofs, which dv/mutants/run.sh runs
+# on a patched copy of the tree
+FORMAL_SBY := $(sort $(filter-out $(KZ_ROOT)/formal/equiv/%,$(wildcard $(KZ_ROOT)/formal/*/*.sby)))
 FORMAL_JOBS := $(patsubst $(KZ_ROOT)/formal/%.sby,$(FORMAL_DIR)/%/job.done,$(FORMAL_SBY))
 
 # The summary, not make, judges a job, so every job runs to its end under -j
