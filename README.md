@@ -223,14 +223,16 @@ reports. Later link changes took 625 to 650 cycles to the last commit and
 CI (`.ci/run`, which calls `make ci`) runs lint and the synthesis lint on the
 three router builds, the link layer and the all-reduce engine, the unit
 testbenches, every test of `make test-net` (the router's, the link-layer
-builds' and the engine builds' on 4x4x1), the 69 link tests of `make
-test-link` and the 66 engine tests of `make test-ar` in the simulator, the
+builds' and the engine builds' on 4x4x1), the 70 link tests of `make
+test-link` and the 70 engine tests of `make test-ar` in the simulator, the
 router's network tests, the link tests and the unit testbenches in Verilator
 for coverage, the formal jobs and the mutants. On a clean clone of the tree
-before the last README commit it took 37 minutes 13 seconds (2,233 s) on eight
-cores with nothing else running, over the half hour aimed at: the engine's
-network tests on 4x4x1 take three to five minutes each and run last. Its
-summary counted 389 results passed and none failed.
+before the last README commit it took 27 minutes 47 seconds (1,667 s) on eight
+cores with nothing else running, within the half hour aimed at. The longest
+step is the proof of mutant M56, which took 26 minutes 31 seconds and starts
+first. Its summary counted 395 results passed and none failed, and the mutant
+runs printed 82 rows, 77 killed, 4 proved equivalent, none survived and 1
+waived.
 
 ## Known issues
 
@@ -406,7 +408,7 @@ in the team simulator, and from synthesis and layout on ASAP7.
 | Both ends enabled to `link_up` | within TestTime + 128 = 192 cycles, skew at most 8 | 91 to 95 cycles, skew 0 | `make perf-link` (`enable`) |
 | Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack | +31.7 ps (transmit lanes' phase into the transmitter's pick); 14,304 cells, 2,419 registers, 6 register-file macros, 2,633 um2 | `make synth-link` |
 | Formal proofs of the link layer | proved, or bounded with the depth stated | 5 jobs pass: 3 proofs (credit counts of the transmitter, credit pulses of the receiver, CRC Hamming distance of at least 4) and 2 bounded checks (transmitter replay and window bound to 20 cycles, receiver order to 20) | `make formal` |
-| Line and branch coverage of `rtl/linklayer` | at least 90% each | lines 99.1% (956 of 965), branches 98.2% (374 of 381), over the 69 link tests and the unit testbenches `unit_ll_crc` and `unit_ll_rx` in Verilator, with the exclusions of `dv/cov/exclusions.txt`; `kz_ll_ctrl.sv` alone has 94.4% of its branches (118 of 125) | `make coverage` (`coverage_link`) |
+| Line and branch coverage of `rtl/linklayer` | at least 90% each | lines 99.1% (956 of 965), branches 98.2% (374 of 381), over the 70 link tests and the unit testbenches `unit_ll_crc` and `unit_ll_rx` in Verilator, with the exclusions of `dv/cov/exclusions.txt`; `kz_ll_ctrl.sv` alone has 94.4% of its branches (118 of 125) | `make coverage` (`coverage_link`) |
 | Cover points of the link test plan | each hit or listed with a reason | 74 of 75 bins hit, the other listed in `dv/cov/points/link_known.txt` (cannot occur) | `make coverage` (`coverage_link`) |
 | Layout, ASAP7, 533 MHz (1.876 ns), flat, after extraction | no negative setup or hold slack at the slow (WC) and fast (BC) corners, every net routed, no router DRC violation | setup +330.6 ps (WC) and +529.1 ps (BC), hold +31.1 ps (WC) and +20.8 ps (BC), no failing endpoint, 0 unrouted nets, 0 DRC violations | `make pnr-link` |
 | Boundary paths of the layout, worst slack at WC / BC | no negative slack | input to register: setup +334.1 / +529.1 ps, hold +31.1 / +20.8 ps; register to output: setup +900.5 / +1,185.2 ps, hold +176.5 / +50.8 ps; input to output (APB read): setup +395.4 / +741.6 ps, hold +84.4 / +39.5 ps; reset to output: setup +330.6 / +713.0 ps, hold +377.1 / +152.6 ps | `make pnr-link` |
