@@ -460,8 +460,9 @@ checks, of an RTL assertion or of the testbench's cycle watchdog. A build
 error or a wall-clock time-out is not a kill.
 
 A survivor is killed by a new or extended test, which the row then names, or
-proved equivalent. ``dv/mutants/equivalent.tsv`` names each proof, and the
-runner runs it again on the patched copy for every run. At most two
+proved equivalent. ``dv/mutants/equivalent.tsv`` names each proof, and
+whenever the row's test does not kill the mutant, the runner runs the proof
+again on the patched copy. At most two
 survivors may be waived with a reason (``dv/mutants/waived.tsv``).
 
 .. list-table::

@@ -34,7 +34,7 @@ run_row() {
   local current
   current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
   if [ "$current" != "$old" ]; then
-    verdict broken "$id LINE GONE: $file:$line no longer reads as in the table, move the row to removed.tsv"
+    verdict broken "$id LINE GONE: $file:$line no longer reads as in the table, put the fault on the line that now does its job, or move the row to removed.tsv if its logic is gone"
     return
   fi
   MUTANT_LINE="$line" MUTANT_NEW="$new" python3 - "$copy/$file" <<'PY'
