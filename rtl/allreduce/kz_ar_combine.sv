@@ -102,6 +102,7 @@ module kz_ar_combine
 
   typedef struct packed {
     piece_t     piece;
+    addr_low_t  addr_low;
     piece_len_t len;
     step_t      step;
   } job_t;
@@ -159,16 +160,24 @@ module kz_ar_combine
     end
   end
 
-  // Receive order walker. The chunk offset j * chunk is formed one bit of j per
-  // cycle, once per step.
+  // Receive order walker. The chunk offset j * chunk, the range and its clip
+  // are formed in registers that load in every cycle from the chunk index,
+  // which holds still from the start of a step to its pieces. The walk waits
+  // in its scale, low and high states until they have settled. Adders whose
+  // results are taken only in some states would be shared by synthesis, with
+  // the state decode in front of one long ripple.
   walk_e            walk_q;
   step_t            step_q;
   rank_t            chunk_index_q;
   logic       [1:0] scale_bit_q;
+  piece_t           partial_low_q;
+  piece_t           partial_high_q;
   piece_t           scaled_q;
   piece_t           low_q;
-  piece_t           high_q;
+  piece_t           bound_q;
   logic             empty_q;
+  logic             over_q;
+  piece_t           high_q;
   piece_t           piece_q;
   seq_t             emit_seq_q;
   seq_t             pop_seq_q;
@@ -203,16 +212,25 @@ module kz_ar_combine
     next_chunk = chunk_index_q == '0 ? rank_t'(phase_i.k - 1'b1) : chunk_index_q - 1'b1;
   end
 
+  always_ff @(posedge clk_i) begin
+    partial_low_q  <= (chunk_index_q[0] ? phase_i.chunk : '0) +
+        (chunk_index_q[1] ? phase_i.chunk << 1 : '0);
+    partial_high_q <= (chunk_index_q[2] ? phase_i.chunk << 2 : '0) +
+        (chunk_index_q[3] ? phase_i.chunk << 3 : '0);
+    scaled_q       <= partial_low_q + partial_high_q;
+    low_q          <= phase_i.region_base + scaled_q;
+    bound_q        <= low_q + phase_i.chunk;
+    empty_q        <= low_q >= phase_i.region_end;
+    over_q         <= bound_q > phase_i.region_end;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_q        <= WalkIdle;
       step_q        <= '0;
       chunk_index_q <= '0;
       scale_bit_q   <= '0;
-      scaled_q      <= '0;
-      low_q         <= '0;
       high_q        <= '0;
-      empty_q       <= 1'b0;
       piece_q       <= '0;
       emit_seq_q    <= '0;
     end else if (stop_i) begin
@@ -221,7 +239,6 @@ module kz_ar_combine
       step_q        <= '0;
       chunk_index_q <= first_chunk;
       scale_bit_q   <= 2'(RankWidth - 1);
-      scaled_q      <= '0;
       emit_seq_q    <= '0;
       if (phase_i.k <= ring_t'(1) || phase_i.recv_total == '0) begin
         walk_q <= WalkDone;
@@ -231,26 +248,24 @@ module kz_ar_combine
     end else begin
       unique case (walk_q)
         WalkScale: begin
-          scaled_q <= (scaled_q << 1) + (chunk_index_q[scale_bit_q] ? phase_i.chunk : '0);
           if (scale_bit_q == '0) begin
             walk_q <= WalkLow;
           end
           scale_bit_q <= scale_bit_q - 1'b1;
         end
         WalkLow: begin
-          low_q  <= phase_i.region_base + scaled_q;
           walk_q <= WalkHigh;
         end
         WalkHigh: begin
-          high_q  <= low_q + phase_i.chunk;
-          empty_q <= low_q >= phase_i.region_end;
-          walk_q  <= WalkClip;
+          walk_q <= WalkClip;
         end
         WalkClip: begin
           if (empty_q) begin
             high_q <= low_q;
-          end else if (high_q > phase_i.region_end) begin
+          end else if (over_q) begin
             high_q <= phase_i.region_end;
+          end else begin
+            high_q <= bound_q;
           end
           piece_q <= low_q;
           walk_q  <= WalkPieces;
@@ -266,7 +281,6 @@ module kz_ar_combine
               step_q        <= step_q + 1'b1;
               chunk_index_q <= next_chunk;
               scale_bit_q   <= 2'(RankWidth - 1);
-              scaled_q      <= '0;
               walk_q        <= WalkScale;
             end
           end
@@ -287,7 +301,12 @@ module kz_ar_combine
 
   always_ff @(posedge clk_i) begin
     if (emit) begin
-      job_q[emit_index] <= '{piece: piece_q, len: emit_len, step: step_q};
+      job_q[emit_index] <= '{
+          piece: piece_q,
+          addr_low: piece_addr_low(write_base_q, piece_q),
+          len: emit_len,
+          step: step_q
+      };
     end
   end
 
@@ -422,7 +441,7 @@ module kz_ar_combine
       if (issue && !active_q) begin
         stage_valid_q <= 1'b1;
         stage_piece_q <= head_job.piece;
-        stage_low_q   <= piece_addr_low(write_base_q, head_job.piece);
+        stage_low_q   <= head_job.addr_low;
         stage_len_q   <= head_job.len;
       end else if (wr_req_free) begin
         stage_valid_q <= 1'b0;

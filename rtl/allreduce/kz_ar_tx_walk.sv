@@ -2,9 +2,10 @@
 //
 // A bounds pipeline turns each step of the phase into the piece range of its
 // send chunk (a shift-and-add of the chunk size, then the region base and the
-// clip) and queues the ranges a few steps ahead. The walker takes the ranges
-// in order and offers one piece per cycle, skipping empty chunks, so short
-// steps never starve the transmitter.
+// clip) and queues the ranges a few steps ahead. The walker loads the ranges in
+// order into its own registers and offers one piece per cycle from them,
+// skipping empty chunks, so short steps never starve the transmitter and the
+// offered piece comes straight from a register.
 module kz_ar_tx_walk
   import kz_pkg::*;
   import kz_ar_pkg::*;
@@ -36,6 +37,7 @@ module kz_ar_tx_walk
     piece_t first;
     piece_t bound;
     logic   empty;
+    logic   single;
   } range_t;
 
   // Step generator
@@ -72,9 +74,13 @@ module kz_ar_tx_walk
   range_t head;
 
   // Walker
-  logic   first_q;
+  logic   valid_q;
   piece_t piece_q;
-  piece_t current;
+  piece_t bound_q;
+  step_t  step_q;
+  logic   end_q;
+  logic   head_ready;
+  logic   advance;
   piece_t next_piece;
 
   // Step generator
@@ -147,10 +153,11 @@ module kz_ar_tx_walk
   end
 
   always_comb begin
-    sum_range.step  = sum_step_q;
-    sum_range.first = sum_first_q;
-    sum_range.empty = sum_first_q >= phase_i.region_end;
-    sum_range.bound = (sum_bound_q > phase_i.region_end) ? phase_i.region_end : sum_bound_q;
+    sum_range.step   = sum_step_q;
+    sum_range.first  = sum_first_q;
+    sum_range.empty  = sum_first_q >= phase_i.region_end;
+    sum_range.bound  = (sum_bound_q > phase_i.region_end) ? phase_i.region_end : sum_bound_q;
+    sum_range.single = sum_first_q + 1'b1 == sum_range.bound;
   end
 
   // Range queue
@@ -179,26 +186,48 @@ module kz_ar_tx_walk
     end
   end
 
-  // Walker
-  assign current = first_q ? head.first : piece_q;
-  assign next_piece = current + 1'b1;
-  assign valid_o = count_q != '0 && !head.empty;
-  assign piece_o = current;
-  assign step_o = head.step;
-  assign last_o = current == last_piece_q;
-  assign pop = count_q != '0 && (head.empty || (take_i && next_piece == head.bound));
+  // Walker. The range in the registers is replaced when its last piece is
+  // taken, and an empty range at the head of the queue is dropped. The take
+  // comes late in the cycle, so it only enables the registers, and whether
+  // they load the head or the next piece is decided by registers.
+  assign head_ready = count_q != '0 && !head.empty;
+  assign advance = !valid_q || (take_i && end_q);
+  assign pop = count_q != '0 && (head.empty || advance);
+  assign next_piece = piece_q + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      first_q <= 1'b1;
-      piece_q <= '0;
-    end else if (start_i || flush_i || pop) begin
-      first_q <= 1'b1;
-    end else if (take_i) begin
-      first_q <= 1'b0;
-      piece_q <= next_piece;
+      valid_q <= 1'b0;
+    end else if (start_i || flush_i) begin
+      valid_q <= 1'b0;
+    end else if (advance) begin
+      valid_q <= head_ready;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      piece_q <= '0;
+      bound_q <= '0;
+      step_q  <= '0;
+      end_q   <= 1'b0;
+    end else if (!valid_q || take_i) begin
+      if (!valid_q || end_q) begin
+        piece_q <= head.first;
+        bound_q <= head.bound;
+        step_q  <= head.step;
+        end_q   <= head.single;
+      end else begin
+        piece_q <= next_piece;
+        end_q   <= next_piece + 1'b1 == bound_q;
+      end
+    end
+  end
+
+  assign valid_o = valid_q;
+  assign piece_o = piece_q;
+  assign step_o = step_q;
+  assign last_o = piece_q == last_piece_q;
 
   // Only the region, ring and size fields of the phase are used here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -221,8 +250,10 @@ module kz_ar_tx_walk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     count_q != '0 && !head.empty |-> head.first < head.bound);
   a_piece_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> piece_q < bound_q);
+  a_range_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    valid_o |-> current >= head.first && current < head.bound);
+    valid_o |-> end_q == (next_piece == bound_q));
 `endif
 
 endmodule

@@ -6,7 +6,7 @@
 // A packet that leaves is written into a register table, indexed by its number
 // modulo the window, for resends. A timer expiry marks the sent packets missing
 // from the last bitmap (only the oldest while waiting), and the oldest mark is
-// offered for a resend, picked from the marks of the cycle before.
+// offered for a resend with its table entry, both registered.
 module kz_ar_tx_window
   import kz_pkg::*;
   import kz_ar_pkg::*;
@@ -109,7 +109,9 @@ module kz_ar_tx_window
   logic                done_q;
   slot_mask_t          mark_q;
   pick_t               pick_q;
-  logic                renewed_q;
+  pick_t               offer_q;
+  entry_t              offer_entry_q;
+  logic [1:0]          renewed_q;
   time_t               timer_q;
   limit_t              retry_q;
   logic                replied_q;
@@ -321,7 +323,7 @@ module kz_ar_tx_window
   always_comb begin
     mark_d = resend_q ? resend_mask : mark_q;
     if (pick_take_i) begin
-      mark_d[pick_q.slot] = 1'b0;
+      mark_d[offer_q.slot] = 1'b0;
     end
     mark_d = mark_d & ~freed_mask;
     if (start_i || failed_q || (stream_ack && match_q.whole)) begin
@@ -330,33 +332,42 @@ module kz_ar_tx_window
   end
 
   // The pick is made from the registered marks, which keeps the ack update,
-  // the take and the new marks of an expiry off it. Marks are only set by an
-  // expiry, and the acknowledged count moves forward within the window, so a
-  // pick whose mark still stands is the oldest. A pick that is taken leaves a
-  // one-cycle gap before the next, which costs nothing, because the issue
-  // stage loads a read at most every other cycle. In the cycle after an expiry
-  // sets its marks, the pick is of the old marks and is held back.
+  // the take and the new marks of an expiry off it, and is offered a cycle
+  // later with its table entry read into a register, which keeps the table's
+  // read off stage 1 of the transmitter. Marks are only set by an expiry, and
+  // the acknowledged count moves forward within the window, so an offer whose
+  // mark still stands is the oldest. A marked entry is not rewritten, because
+  // only an acknowledged slot takes a new packet. An offer that is taken
+  // leaves a two-cycle gap before the next, which costs little, because every
+  // resend takes at least two flit cycles at the output. For two cycles after
+  // an expiry sets its marks, the offer is of the old marks and is held back.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mark_q    <= '0;
       pick_q    <= '0;
-      renewed_q <= 1'b0;
+      offer_q   <= '0;
+      renewed_q <= '0;
     end else begin
       mark_q    <= mark_d;
       pick_q    <= oldest_marked(mark_q, ack_slot);
-      renewed_q <= resend_q;
+      offer_q   <= pick_q;
+      renewed_q <= {renewed_q[0], resend_q};
     end
   end
 
-  // A pick is offered while its mark stands, so an ack or a take since the
+  always_ff @(posedge clk_i) begin
+    offer_entry_q <= table_q[pick_q.slot];
+  end
+
+  // An offer stands while its mark stands, so an ack or a take since the
   // pick was made withdraws it. A failed stream offers none, because its
   // marks are cleared only a cycle after the failure.
-  assign pick_valid_o = pick_q.valid && mark_q[pick_q.slot] && !renewed_q && !failed_q;
-  assign pick_seq_o = table_q[pick_q.slot].seq;
-  assign pick_piece_o = table_q[pick_q.slot].piece;
-  assign pick_step_o = table_q[pick_q.slot].step;
-  assign pick_from_src_o = table_q[pick_q.slot].from_src;
-  assign pick_last_o = table_q[pick_q.slot].last;
+  assign pick_valid_o = offer_q.valid && mark_q[offer_q.slot] && renewed_q == '0 && !failed_q;
+  assign pick_seq_o = offer_entry_q.seq;
+  assign pick_piece_o = offer_entry_q.piece;
+  assign pick_step_o = offer_entry_q.step;
+  assign pick_from_src_o = offer_entry_q.from_src;
+  assign pick_last_o = offer_entry_q.last;
 
   assign seq_next_o = seq_next_q;
   assign issue_open_o = active_i && !failed_q && !done_q && issued < issue_dist_t'(IssueAhead);
@@ -398,7 +409,10 @@ module kz_ar_tx_window
   assert property (@(posedge clk_i) disable iff (!rst_ni) error_q.valid |=> !error_q.valid);
   a_pick_oldest :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pick_valid_o |-> oldest_marked(mark_q, ack_slot) == pick_q);
+    pick_valid_o |-> oldest_marked(mark_q, ack_slot) == offer_q);
+  a_offer_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pick_valid_o |-> offer_entry_q == table_q[offer_q.slot]);
   a_expiries_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resend_q |=> !resend_q);
   a_no_sends_while_failed :
