@@ -34,7 +34,8 @@ module kz_ar_pkt_buf
   logic push;
   logic pop;
   logic pop_end;
-  logic [CountWidth-1:0] whole_q;
+  logic [CountWidth-1:0] ends_in_q;
+  logic [CountWidth-1:0] ends_out_q;
   logic whole;
 
   assign push = in_valid_i && in_ready_o;
@@ -57,21 +58,27 @@ module kz_ar_pkt_buf
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Whole packets held
+  // Whole packets held, as end beats written and read. The reader's ready
+  // arrives late, so it only enables a count of its own instead of choosing
+  // between an increment and a decrement.
   assign pop = out_valid_o && out_ready_i;
   assign pop_end = pop && head.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      whole_q <= '0;
-    end else if (push && in_end_i && !pop_end) begin
-      whole_q <= whole_q + 1'b1;
-    end else if (pop_end && !(push && in_end_i)) begin
-      whole_q <= whole_q - 1'b1;
+      ends_in_q  <= '0;
+      ends_out_q <= '0;
+    end else begin
+      if (push && in_end_i) begin
+        ends_in_q <= ends_in_q + 1'b1;
+      end
+      if (pop_end) begin
+        ends_out_q <= ends_out_q + 1'b1;
+      end
     end
   end
 
-  assign whole = whole_q != '0;
+  assign whole = ends_in_q != ends_out_q;
   assign out_valid_o = whole && !empty;
   assign out_beat_o = head.beat;
   assign out_last_o = head.last;
@@ -79,7 +86,7 @@ module kz_ar_pkt_buf
   // Assertions
 `ifndef SYNTHESIS
   a_whole_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    int'(whole_q) <= Depth);
+    int'(CountWidth'(ends_in_q - ends_out_q)) <= Depth);
   a_whole_not_empty : assert property (@(posedge clk_i) disable iff (!rst_ni)
     whole |-> !empty);
   a_out_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
