@@ -110,8 +110,9 @@ module kz_ar_tx_walk_miter
     end
   end
 
-  // Invariants for the induction. Every register but the range queue's
-  // pointers is equal at all times, and those are equal whenever active_q.
+  // Invariants for the induction. The range queue's pointers are equal
+  // whenever active_q, and the walker's piece, bound, step and end flag
+  // whenever valid_q. Every other register is equal at all times.
   always_comb begin
     assert (u_gold.gen_active_q == u_gate.gen_active_q);
     assert (u_gold.gen_step_q == u_gate.gen_step_q);
@@ -131,8 +132,13 @@ module kz_ar_tx_walk_miter
     assert (u_gold.sum_first_q == u_gate.sum_first_q);
     assert (u_gold.sum_bound_q == u_gate.sum_bound_q);
     assert (u_gold.range_q == u_gate.range_q);
-    assert (u_gold.first_q == u_gate.first_q);
-    assert (u_gold.piece_q == u_gate.piece_q);
+    assert (u_gold.valid_q == u_gate.valid_q);
+    if (u_gold.valid_q) begin
+      assert (u_gold.piece_q == u_gate.piece_q);
+      assert (u_gold.bound_q == u_gate.bound_q);
+      assert (u_gold.step_q == u_gate.step_q);
+      assert (u_gold.end_q == u_gate.end_q);
+    end
     if (active_q) begin
       assert (u_gold.write_q == u_gate.write_q);
       assert (u_gold.read_q == u_gate.read_q);
