@@ -484,10 +484,13 @@ survivors may be waived with a reason (``dv/mutants/waived.tsv``).
    * - M78
      - SymbiYosys miter of the design's and the patched transmit walker under
        the transmitter's stream tracking, k-induction
-     - the walker is read only while the stream is active, and every start
-       empties the queue that the patched walker keeps between phases. That
-       the transmitter reads nothing else of the walker was established by
-       reading ``kz_ar_tx``, not by the proof
+     - the walker is read only while the stream is active, and its piece data
+       only with a valid piece, and every start empties the queue that the
+       patched walker keeps between phases. The patched walker can show other
+       piece data without a valid piece after a gap, so the proof compares
+       data only with a valid piece. That the transmitter reads nothing else
+       of the walker was established by reading ``kz_ar_tx``, not by the
+       proof
    * - M56
      - eqy on the link controller and the transmit lanes joined as in
        ``kz_link``, every other controller input free, PDR after signal

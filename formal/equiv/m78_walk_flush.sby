@@ -5,7 +5,8 @@
 # patched walker therefore keeps its range queue between phases until the next
 # start empties it. The miter drives both walkers from the stream tracking of
 # kz_ar_tx (active_q, start, flush) and from its take_new, and proves that they
-# agree in every cycle in which the transmitter can read them.
+# agree in every cycle in which the transmitter can read them: valid and the
+# take while active_q, and the piece, step and last while a piece is offered.
 #
 # The two walker files go into the libraries gold and gate, and the miter's
 # configuration takes one walker from each, so the two roots must be different

@@ -98,15 +98,19 @@ module kz_ar_tx_walk_miter
   end
 
   // Outputs. The transmitter reads the walker only in cycles with active_q,
-  // through take_new and through the issue stage, which loads only when the
-  // stream is not flushed.
+  // and its piece, step and last only with valid_o: take_new needs valid_o,
+  // and an issue entry loaded without a take has its valid bit clear. Without
+  // a valid piece the two walkers can show different data after a gap, because
+  // the patched one loads its piece registers from the head it kept.
   always_comb begin
     assert (gold_take == gate_take);
     if (active_q) begin
       assert (gold_valid == gate_valid);
-      assert (gold_piece == gate_piece);
-      assert (gold_step == gate_step);
-      assert (gold_last == gate_last);
+      if (gold_valid) begin
+        assert (gold_piece == gate_piece);
+        assert (gold_step == gate_step);
+        assert (gold_last == gate_last);
+      end
     end
   end
 
