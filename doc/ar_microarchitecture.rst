@@ -247,8 +247,10 @@ Port
 
 ``kz_ar_port`` holds three ``kz_ar_pkt_buf`` instances of two packets each (18
 beats): the host ingress buffer, the reinjection buffer and the host egress
-buffer. A packet buffer is a flop FIFO with a count of whole packets, and its
-output shows a packet only once the writer has marked its end beat. A packet
+buffer. A packet buffer is a flop FIFO with counts of end beats written and
+read, and its output shows a packet only once the writer has marked its end
+beat, that is while the two counts differ. The router's late TREADY then only
+enables the read count. A packet
 therefore always leaves in consecutive cycles. On ingress the end is TLAST or
 the ninth beat. Each beat keeps the host's own TLAST, and that is what the
 router sees, so a ninth beat without TLAST still reaches it without one. The
@@ -473,9 +475,13 @@ A step generator turns step t into the send chunk's index, (r - t) mod k in a
 reduce-scatter and (r + 1 - t) mod k in an all-gather, counting down from the
 first. A three-stage bounds pipeline forms j x c as two partial sums of shifted
 chunk sizes, adds the region base, and clips the end to the region. The ranges
-wait in a queue of four, and the walker offers one piece per cycle from the
-head range, skipping empty chunks. Steps are computed ahead, and a run of short
-steps never starves the issue stage.
+wait in a queue of four. The walker loads the head range into registers of its
+own (piece, bound, step, and whether the piece is the range's last) and offers
+one piece per cycle from them, so stage 1 sees the piece straight from a
+register. Empty chunks are dropped at the head of the queue. Whether a piece is
+its range's last is compared a piece ahead, and the late take of stage 1 only
+enables the registers. Steps are computed ahead, and a run of short steps never
+starves the issue stage.
 
 Window
 ~~~~~~
@@ -499,6 +505,8 @@ Window
        leaves, indexed by its number modulo 16
    * - ``mark_q``, ``pick_q``
      - resend marks per entry and the oldest mark, registered
+   * - ``offer_q``, ``offer_entry_q``
+     - the pick a cycle later, with its table entry, as offered to stage 1
    * - ``timer_q``, ``retry_q``, ``failed_q``
      - retransmission timer, expiries in a row without a reply, retry limit
        reached
@@ -521,8 +529,13 @@ then, to keep the timer's compare off the pick. A wait counts only while sent
 packets are unacknowledged. With none out it is a late copy about a packet
 acknowledged since, and no ack would come to end it. The mark search is a
 rotation by the acknowledged slot and a priority encoder over 16 bits,
-registered into ``pick_q``, and a pick whose mark an ack or a take has cleared
-since is withdrawn.
+registered into ``pick_q``. The pick is offered a cycle later with its table
+entry read into ``offer_entry_q``, so stage 1 computes the resend's receive
+sequence number and address from registers. An offer whose mark an ack or a
+take has cleared since is withdrawn. A marked entry is never rewritten,
+because a new packet only goes into an acknowledged slot. For two cycles after
+an expiry sets its marks the offer comes from the old marks and is held back,
+and a taken offer leaves two idle cycles before the next.
 
 The timer runs while packets are unacknowledged, the stream is live and the
 limit has not been reached. Progress of the ack and an expiry restart it. An
@@ -667,7 +680,12 @@ Combine path
 
 ``kz_ar_combine`` walks the phase's receive order (the chunks (r - t - 1) mod k
 of a reduce-scatter or (r - t) mod k of an all-gather, step by step). The chunk
-offset j x c is formed one bit of j per cycle, once per step. In a
+offset j x c, the range and its clip are formed in a chain of registers that
+load in every cycle from the chunk index, which holds still from the start of
+a step until its pieces are walked, and the walker waits in its scale, low and
+high states until the chain has settled. An adder whose result only some
+states take is shared by synthesis with the others, with the state decode in
+front of one long ripple, which is why no add sits in a state. In a
 reduce-scatter the walker issues the operand read of each piece up to 32 pieces
 ahead of the one being combined, into the operand slot of its sequence number
 modulo 32. A read is staged with the low half of its address, and the request
@@ -694,8 +712,9 @@ The transmitter may read a piece back once ``produced`` covers it, and
 decisions made. Counting the write requests alone would let a piece be read
 back a few cycles before it entered the forward queue.
 
-The write request of a piece is staged at its first flit with the low half of
-its address, and the rest of the address is added a cycle later. The request
+The low half of a piece's write address is added when its job is written
+into the table, and the write request is staged at the piece's first flit
+with it. The rest of the address is added a cycle later. The request
 reaches the memory master two cycles after the first flit issues. Write beats
 pair two result flits into 256 bits. The phase is received when the count of
 write responses equals ``recv_total``. ``stop`` withdraws every request at the
@@ -933,9 +952,11 @@ are 100 ps on the ports toward the router and 40 ps on the others.
 The RTL was shaped for that clock in these places.
 
 * Every control decision of the transmitter works on registers: the oldest
-  resend mark is registered and an expiry's marks are set a cycle late,
-  replies are matched and compared over two register stages, the walker's
-  piece ranges come from a three-stage bounds pipeline, the ready of each
+  resend mark is registered and offered with its table entry a cycle later,
+  an expiry's marks are set a cycle late, replies are matched and compared
+  over two register stages, the walker's piece ranges come from a
+  three-stage bounds pipeline and its piece from registers of its own that
+  the late take only enables, the ready of each
   queue head and the report of a sent packet to the window are registered,
   the takes of stage 1 ignore the flush, the window's next sequence number
   takes the late new-packet take as a select rather than as the carry of its
@@ -945,7 +966,8 @@ The RTL was shaped for that clock in these places.
   the early room and the ack snapshot come from registers a cycle ahead.
 * The planner divides one bit per cycle, and the combine walker and the
   transmit walker build j x c from shifted partial sums over several cycles,
-  so no multiplier or divider sits in a stage. The scheduler adds the 49-bit
+  in registers that load in every cycle, so no multiplier or divider sits in
+  a stage and no adder is shared between states. The scheduler adds the 49-bit
   range ends of a descriptor in two halves over two of its check states, with
   the adders outside the state machine so that synthesis cannot share one
   ripple adder between the states.
