@@ -76,6 +76,9 @@ The file list is ``rtl/kz_ar.f``.
      - ``rtl/allreduce/kz_ar_regs.sv``
      - APB4 slave, settings, descriptor staging, commands, status, counters,
        interrupt
+   * - ``kz_ar_counters``
+     - ``rtl/allreduce/kz_ar_counters.sv``
+     - 32-bit saturating event counters, one source each, in two 16-bit halves
    * - ``kz_ar_tx``
      - ``rtl/allreduce/kz_ar_tx.sv``
      - send stream of the phase, two issue stages, data source of each packet
@@ -122,8 +125,8 @@ The file list is ``rtl/kz_ar.f``.
      - ``rtl/allreduce/kz_ar_mem.sv``
      - read arbitration, AXI4 bursts, read order, write table and
        write-before-read, write data, copy job, quiet after a stop
-   * - ``kz_fifo``, ``kz_ram_1r1w``, ``kz_rr_arbiter``, ``kz_counters``
-     - ``rtl/common/``, ``rtl/regs/``
+   * - ``kz_fifo``, ``kz_ram_1r1w``, ``kz_rr_arbiter``
+     - ``rtl/common/``
      - shared with the router
    * - ``kz_ar_pkg``
      - ``rtl/allreduce/kz_ar_pkg.sv``
@@ -404,12 +407,15 @@ is refused on the scheduler's ``desc_ready`` and a ``COLL_START`` write on its
 ``COMPL``, reach the scheduler as registered one-cycle pulses in the next
 cycle. Settings written below their minimum store the minimum.
 
-The 18 counters are ``kz_counters`` with one source each. A count shows an
-event two cycles after its pulse, and a clear loads the increment of its own
-cycle and no event is lost. ``IRQ_STATUS`` bits are sticky with a new cause
-winning over its clear, and ``irq_o`` is a register of status and enable. The
-completion interrupt therefore rises three cycles after the scheduler writes
-the record.
+The 18 counters are ``kz_ar_counters``, which count as the router's
+``kz_counters`` with one source each. A count shows an event two cycles after
+its pulse, saturates at all ones, and a clear loads the increment of its own
+cycle and no event is lost. Each count is two 16-bit halves with a registered
+flag that the low half is all ones: the high half adds that flag and the event,
+so no add is wider than 16 bits and the count is read with no adder.
+``IRQ_STATUS`` bits are sticky with a new cause winning over its clear, and
+``irq_o`` is a register of status and enable. The completion interrupt
+therefore rises three cycles after the scheduler writes the record.
 
 Transmitter
 -----------

@@ -3,7 +3,6 @@ ${KZ_ROOT}/rtl/allreduce/kz_ar_pkg.sv
 ${KZ_ROOT}/rtl/common/kz_fifo.sv
 ${KZ_ROOT}/rtl/common/kz_ram_1r1w.sv
 ${KZ_ROOT}/rtl/common/kz_rr_arbiter.sv
-${KZ_ROOT}/rtl/regs/kz_counters.sv
 ${KZ_ROOT}/rtl/allreduce/kz_ar_reduce_fp.sv
 ${KZ_ROOT}/rtl/allreduce/kz_ar_reduce.sv
 ${KZ_ROOT}/rtl/allreduce/kz_ar_mem.sv
@@ -12,6 +11,7 @@ ${KZ_ROOT}/rtl/allreduce/kz_ar_port.sv
 ${KZ_ROOT}/rtl/allreduce/kz_ar_sched_plan.sv
 ${KZ_ROOT}/rtl/allreduce/kz_ar_sched_flood.sv
 ${KZ_ROOT}/rtl/allreduce/kz_ar_sched.sv
+${KZ_ROOT}/rtl/allreduce/kz_ar_counters.sv
 ${KZ_ROOT}/rtl/allreduce/kz_ar_regs.sv
 ${KZ_ROOT}/rtl/allreduce/kz_ar_tx_walk.sv
 ${KZ_ROOT}/rtl/allreduce/kz_ar_tx_window.sv

@@ -467,7 +467,7 @@ module kz_ar_regs
     end
   end
 
-  kz_counters #(
+  kz_ar_counters #(
     .NumCounters(NumCounters),
     .NumSources (1)
   ) u_counters (
