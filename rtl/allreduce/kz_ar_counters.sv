@@ -1,11 +1,10 @@
-// Event counters of the all-reduce engine, one event source per counter
+// Event counters of the all-reduce engine, one source each
 //
-// Each counter registers its event, then adds it, so a pulse at events_i shows
-// two cycles later; a count saturates at all ones, and a clear loads the
-// increment of its own cycle instead of zero, as in kz_counters. The count is
-// kept as two halves with a registered flag that the low half is all ones, so
-// the high half's increment is that flag and the event, and every add is one
-// half wide and starts at registers. count_o is the two halves side by side.
+// Each counter registers its event and adds it a cycle later, saturates at all
+// ones, and on a clear loads the increment of its own cycle instead of zero.
+// We keep the count as two halves and a registered flag that the low half is
+// all ones, so the high half adds that flag and the event, and no carry runs
+// further than a half in a cycle.
 module kz_ar_counters
   import kz_pkg::*;
 #(
@@ -38,9 +37,8 @@ module kz_ar_counters
     end
   end
 
-  // A saturated count holds. Otherwise the low half adds the event, the high half adds the
-  // carry out of the low half, which is the flag and the event, and the flag follows the
-  // low half: set when it steps from all ones but one to all ones, cleared when it wraps.
+  // A saturated count holds. The flag is set when the low half steps onto all
+  // ones and cleared when it wraps.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inc_q      <= '0;
