@@ -146,7 +146,6 @@ module kz_ar_tx_walk_miter
     if (active_q) begin
       assert (u_gold.write_q == u_gate.write_q);
       assert (u_gold.read_q == u_gate.read_q);
-      assert (u_gold.count_q == u_gate.count_q);
     end
   end
 

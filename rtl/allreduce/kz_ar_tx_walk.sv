@@ -29,7 +29,7 @@ module kz_ar_tx_walk
   localparam int unsigned QueueCountWidth = $clog2(Depth + 1);
   localparam int unsigned StagesWidth = 2;
 
-  typedef logic [PtrWidth-1:0] ptr_t;
+  typedef logic [PtrWidth:0] ptr_t;
   typedef logic [QueueCountWidth-1:0] count_t;
 
   typedef struct packed {
@@ -68,7 +68,7 @@ module kz_ar_tx_walk
   range_t [Depth-1:0] range_q;
   ptr_t   write_q;
   ptr_t   read_q;
-  count_t count_q;
+  count_t count;
   logic   push;
   logic   pop;
   range_t head;
@@ -87,7 +87,7 @@ module kz_ar_tx_walk
   assign in_flight = StagesWidth'(low_valid_q) + StagesWidth'(offset_valid_q) +
       StagesWidth'(sum_valid_q);
   assign gen_fire = gen_active_q && gen_left_q != '0 &&
-      (count_q + QueueCountWidth'(in_flight)) < QueueCountWidth'(Depth);
+      (count + QueueCountWidth'(in_flight)) < QueueCountWidth'(Depth);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -160,13 +160,15 @@ module kz_ar_tx_walk
     sum_range.single = sum_first_q + 1'b1 == sum_range.bound;
   end
 
-  // Range queue
+  // Range queue. The pointers carry a wrap bit and the count is their
+  // difference, so the late pop only enables the read pointer's increment.
   assign push = sum_valid_q && !start_i && !flush_i;
-  assign head = range_q[read_q];
+  assign head = range_q[read_q[PtrWidth-1:0]];
+  assign count = count_t'(write_q - read_q);
 
   always_ff @(posedge clk_i) begin
     if (push) begin
-      range_q[write_q] <= sum_range;
+      range_q[write_q[PtrWidth-1:0]] <= sum_range;
     end
   end
 
@@ -174,15 +176,16 @@ module kz_ar_tx_walk
     if (!rst_ni) begin
       write_q <= '0;
       read_q  <= '0;
-      count_q <= '0;
     end else if (start_i || flush_i) begin
       write_q <= '0;
       read_q  <= '0;
-      count_q <= '0;
     end else begin
-      write_q <= write_q + ptr_t'(push);
-      read_q  <= read_q + ptr_t'(pop);
-      count_q <= count_q + count_t'(push) - count_t'(pop);
+      if (push) begin
+        write_q <= write_q + 1'b1;
+      end
+      if (pop) begin
+        read_q <= read_q + 1'b1;
+      end
     end
   end
 
@@ -190,9 +193,9 @@ module kz_ar_tx_walk
   // taken, and an empty range at the head of the queue is dropped. The take
   // comes late in the cycle, so it only enables the registers, and whether
   // they load the head or the next piece is decided by registers.
-  assign head_ready = count_q != '0 && !head.empty;
+  assign head_ready = count != '0 && !head.empty;
   assign advance = !valid_q || (take_i && end_q);
-  assign pop = count_q != '0 && (head.empty || advance);
+  assign pop = count != '0 && (head.empty || advance);
   assign next_piece = piece_q + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -211,15 +214,21 @@ module kz_ar_tx_walk
       bound_q <= '0;
       step_q  <= '0;
       end_q   <= 1'b0;
-    end else if (!valid_q || take_i) begin
+    end else begin
+      // The bound is not read once the last piece is offered, so it is loaded
+      // without the take
       if (!valid_q || end_q) begin
-        piece_q <= head.first;
         bound_q <= head.bound;
-        step_q  <= head.step;
-        end_q   <= head.single;
-      end else begin
-        piece_q <= next_piece;
-        end_q   <= next_piece + 1'b1 == bound_q;
+      end
+      if (!valid_q || take_i) begin
+        if (!valid_q || end_q) begin
+          piece_q <= head.first;
+          step_q  <= head.step;
+          end_q   <= head.single;
+        end else begin
+          piece_q <= next_piece;
+          end_q   <= next_piece + 1'b1 == bound_q;
+        end
       end
     end
   end
@@ -239,21 +248,30 @@ module kz_ar_tx_walk
 
   // Assertions
 `ifndef SYNTHESIS
+  piece_t range_bound_q;
+
+  // Bound of the offered piece's range, which bound_q leaves early
+  always_ff @(posedge clk_i) begin
+    if (!valid_q || (take_i && end_q)) begin
+      range_bound_q <= head.bound;
+    end
+  end
+
   a_take_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> valid_o);
   a_queue_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= count_t'(Depth));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count <= count_t'(Depth));
   a_no_push_when_full :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    push |-> count_q < count_t'(Depth) || pop);
+    push |-> count < count_t'(Depth) || pop);
   a_range_ordered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    count_q != '0 && !head.empty |-> head.first < head.bound);
+    count != '0 && !head.empty |-> head.first < head.bound);
   a_piece_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> piece_q < bound_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> piece_q < range_bound_q);
   a_range_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    valid_o |-> end_q == (next_piece == bound_q));
+    valid_o |-> end_q == (next_piece == range_bound_q));
 `endif
 
 endmodule
