@@ -86,6 +86,12 @@ module kz_ar_combine
     $error("kz_ar_combine: operand slots must be a power of two and fill the memory tag");
   end
 
+  // The walker's chunk offset takes four index bits, and its register chain
+  // settles within the four scale cycles and the low and high states
+  if (RankWidth != 4) begin : g_bad_rank
+    $error("kz_ar_combine: the chunk offset is built for a four-bit chunk index");
+  end
+
   function automatic result_ptr_t next_ptr(input result_ptr_t ptr);
     return (ptr == result_ptr_t'(ResultDepth - 1)) ? '0 : ptr + 1'b1;
   endfunction

@@ -248,11 +248,13 @@ module kz_ar_tx_walk
 
   // Assertions
 `ifndef SYNTHESIS
+  piece_t range_first_q;
   piece_t range_bound_q;
 
-  // Bound of the offered piece's range, which bound_q leaves early
+  // Range of the offered piece, whose bound bound_q leaves early
   always_ff @(posedge clk_i) begin
     if (!valid_q || (take_i && end_q)) begin
+      range_first_q <= head.first;
       range_bound_q <= head.bound;
     end
   end
@@ -268,7 +270,8 @@ module kz_ar_tx_walk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     count != '0 && !head.empty |-> head.first < head.bound);
   a_piece_in_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> piece_q < range_bound_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_o |-> piece_q >= range_first_q && piece_q < range_bound_q);
   a_range_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     valid_o |-> end_q == (next_piece == range_bound_q));
