@@ -976,7 +976,10 @@ The RTL was shaped for that clock in these places.
   a stage and no adder is shared between states. The scheduler adds the 49-bit
   range ends of a descriptor in two halves over two of its check states, with
   the adders outside the state machine so that synthesis cannot share one
-  ripple adder between the states.
+  ripple adder between the states. The planner's rounding, chunk walk and
+  totals work the same way: each add, subtract and compare loads a register
+  of its own in every cycle, from registers that hold still, a cycle before
+  the state that takes it, and a plan keeps its cycle count.
 * The reduction unit orders the float operands before its input register,
   keeps the sticky mask beside the shifter and the subtraction's inverter in
   the align stage, and rounds after its last pipeline register. Its int32 sum

@@ -6,6 +6,13 @@
 // order, one chunk every two cycles, to pick up the sizes of the two chunks that
 // set the stream totals. A plan takes about 15 to 60 cycles. It sits between
 // two phases, so it counts in the latency of a short collective.
+//
+// Every add, subtract and magnitude compare of the rounding, the walk and the
+// totals is a register of its own that loads in every cycle, outside the state
+// machine, from registers that hold still in the cycle before the state that
+// takes it. With the sums taken only in some states, synthesis shared one ripple
+// adder between those states, with the state decode and an operand choice in
+// front of it.
 module kz_ar_sched_plan
   import kz_pkg::*;
   import kz_ar_pkg::*;
@@ -74,6 +81,7 @@ module kz_ar_sched_plan
   offset_t offset_q;
   offset_t remain_q;
   logic chunk_empty_q;
+  logic chunk_short_q;
   piece_t walk_size;
   piece_t own_size_q;
   piece_t next_size_q;
@@ -86,10 +94,17 @@ module kz_ar_sched_plan
   piece_t next_base_q;
   logic done_q;
 
-  // Region span and next base are registered from adders of their own, a
-  // cycle before the states that take them, so that no state decode sits in
-  // front of an adder
+  // Region span, walk steps, totals and next base are registered from adders of
+  // their own, a cycle before the states that take them, so that no state
+  // decode sits in front of an adder. So are the chunk and the indices of the
+  // two chunks the walk looks for.
   piece_t span_sum_q;
+  ring_t index_sum_q;
+  logic index_last_q;
+  offset_t offset_sum_q;
+  offset_t remain_sum_q;
+  piece_t send_total_sum_q;
+  piece_t recv_total_sum_q;
   piece_t next_base_sum_q;
 
   // Ring index modulo k, for values below 2k
@@ -97,9 +112,26 @@ module kz_ar_sched_plan
     return (value >= k) ? value - k : value;
   endfunction
 
+  // The request holds from PlanLoad on, the span from PlanDivide on, the
+  // quotient and remainder from PlanRound on, so that the chunk holds from the
+  // walk's first state on, and the index, offset and remainder of the walk hold
+  // from the state that sets them to PlanWalkSize, one cycle later. A chunk is
+  // empty when it starts at or past the end of the region, and short when less
+  // than a whole chunk of the region is left at its start.
   always_ff @(posedge clk_i) begin
-    span_sum_q      <= end_q - base_q;
-    next_base_sum_q <= base_q + next_offset_q;
+    span_sum_q       <= end_q - base_q;
+    own_chunk_q      <= wrap(ring_t'(rank_q) + ring_t'(gather_q), k_q);
+    next_chunk_q     <= wrap(ring_t'(rank_q) + ring_t'(gather_q) + 1'b1, k_q);
+    chunk_q          <= dividend_q + piece_t'(remainder_q != '0);
+    index_sum_q      <= index_q + 1'b1;
+    index_last_q     <= index_q == k_q - 1'b1;
+    offset_sum_q     <= offset_q + offset_t'(chunk_q);
+    remain_sum_q     <= remain_q - offset_t'(chunk_q);
+    chunk_empty_q    <= offset_q >= offset_t'(span_q);
+    chunk_short_q    <= remain_q < offset_t'(chunk_q);
+    send_total_sum_q <= span_q - next_size_q;
+    recv_total_sum_q <= span_q - own_size_q;
+    next_base_sum_q  <= base_q + next_offset_q;
   end
 
   assign remainder_shifted = {remainder_q[RemWidth-2:0], dividend_q[PieceWidth-1]};
@@ -110,7 +142,7 @@ module kz_ar_sched_plan
   always_comb begin
     if (chunk_empty_q) begin
       walk_size = '0;
-    end else if (remain_q < offset_t'(chunk_q)) begin
+    end else if (chunk_short_q) begin
       walk_size = piece_t'(remain_q);
     end else begin
       walk_size = chunk_q;
@@ -125,17 +157,13 @@ module kz_ar_sched_plan
       k_q           <= '0;
       rank_q        <= '0;
       gather_q      <= 1'b0;
-      own_chunk_q   <= '0;
-      next_chunk_q  <= '0;
       span_q        <= '0;
       dividend_q    <= '0;
       remainder_q   <= '0;
       bit_q         <= '0;
-      chunk_q       <= '0;
       index_q       <= '0;
       offset_q      <= '0;
       remain_q      <= '0;
-      chunk_empty_q <= 1'b0;
       own_size_q    <= '0;
       next_size_q   <= '0;
       next_offset_q <= '0;
@@ -167,8 +195,6 @@ module kz_ar_sched_plan
           dividend_q   <= span_sum_q;
           remainder_q  <= '0;
           bit_q        <= '0;
-          own_chunk_q  <= wrap(ring_t'(rank_q) + ring_t'(gather_q), k_q);
-          next_chunk_q <= wrap(ring_t'(rank_q) + ring_t'(gather_q) + 1'b1, k_q);
           state_q      <= PlanDivide;
         end
 
@@ -192,17 +218,19 @@ module kz_ar_sched_plan
           end
         end
 
+        // The chunk settles from the final quotient and remainder, and the walk
+        // starts at offset 0 with the whole region left
         PlanRound: begin
-          chunk_q  <= dividend_q + piece_t'(remainder_q != '0);
           index_q  <= '0;
           offset_q <= '0;
+          remain_q <= offset_t'(span_q);
           state_q  <= PlanWalkRemain;
         end
 
+        // The next index, offset and remainder, the last-chunk flag and the
+        // empty and short flags of the chunk settle
         PlanWalkRemain: begin
-          remain_q      <= offset_t'(span_q) - offset_q;
-          chunk_empty_q <= offset_q >= offset_t'(span_q);
-          state_q       <= PlanWalkSize;
+          state_q <= PlanWalkSize;
         end
 
         PlanWalkSize: begin
@@ -214,22 +242,25 @@ module kz_ar_sched_plan
             next_size_q   <= walk_size;
             next_offset_q <= chunk_empty_q ? span_q : piece_t'(offset_q);
           end
-          offset_q <= offset_q + offset_t'(chunk_q);
-          index_q  <= index_q + 1'b1;
-          state_q  <= (index_q == k_q - 1'b1) ? PlanTotals : PlanWalkRemain;
+          offset_q <= offset_sum_q;
+          remain_q <= remain_sum_q;
+          index_q  <= index_sum_q;
+          state_q  <= index_last_q ? PlanTotals : PlanWalkRemain;
         end
 
+        // The totals and the next base settle from the sizes and the offset
+        // of the last chunk walked
         PlanTotals: begin
-          send_total_q <= seq_t'(span_q - next_size_q);
-          recv_total_q <= seq_t'(span_q - own_size_q);
-          send_first_q <= seq_t'(own_size_q);
-          state_q      <= PlanEnd;
+          state_q <= PlanEnd;
         end
 
         PlanEnd: begin
-          next_base_q <= next_base_sum_q;
-          done_q      <= 1'b1;
-          state_q     <= PlanIdle;
+          send_total_q <= seq_t'(send_total_sum_q);
+          recv_total_q <= seq_t'(recv_total_sum_q);
+          send_first_q <= seq_t'(own_size_q);
+          next_base_q  <= next_base_sum_q;
+          done_q       <= 1'b1;
+          state_q      <= PlanIdle;
         end
 
         default: state_q <= PlanIdle;
