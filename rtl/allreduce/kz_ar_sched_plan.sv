@@ -6,13 +6,6 @@
 // order, one chunk every two cycles, to pick up the sizes of the two chunks that
 // set the stream totals. A plan takes about 15 to 60 cycles. It sits between
 // two phases, so it counts in the latency of a short collective.
-//
-// Every add, subtract and magnitude compare of the rounding, the walk and the
-// totals is a register of its own that loads in every cycle, outside the state
-// machine, from registers that hold still in the cycle before the state that
-// takes it. With the sums taken only in some states, synthesis shared one ripple
-// adder between those states, with the state decode and an operand choice in
-// front of it.
 module kz_ar_sched_plan
   import kz_pkg::*;
   import kz_ar_pkg::*;
@@ -94,10 +87,10 @@ module kz_ar_sched_plan
   piece_t next_base_q;
   logic done_q;
 
-  // Region span, walk steps, totals and next base are registered from adders of
-  // their own, a cycle before the states that take them, so that no state
-  // decode sits in front of an adder. So are the chunk and the indices of the
-  // two chunks the walk looks for.
+  // Region span, chunk, walk steps, totals and next base are registered from
+  // adders of their own in every cycle, a cycle before the states that take
+  // them. Sums taken only in some states would be shared by synthesis, with the
+  // state decode in front of one ripple adder.
   piece_t span_sum_q;
   ring_t index_sum_q;
   logic index_last_q;
