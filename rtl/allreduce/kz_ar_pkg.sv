@@ -406,11 +406,22 @@ package kz_ar_pkg;
     node_t  src;
   } kz_ar_abort_in_t;
 
-  // Wrap-aware order of collective numbers: a is later than b
+  // Wrap-aware order of collective numbers: a is later than b, that is a - b
+  // is neither zero nor negative. The sign of the difference is taken from
+  // two upper-half subtracts, chosen by the borrow of the lower half, so that
+  // no borrow runs further than half the number, whatever adder synthesis
+  // builds. The abort check puts this compare in front of a wide fan-out.
+  localparam int unsigned CollHalf = CollWidth / 2;
+
   function automatic logic coll_after(input coll_t a, input coll_t b);
-    coll_t diff;
-    diff = a - b;
-    return diff != '0 && !diff[CollWidth-1];
+    logic [CollHalf:0] low;
+    logic [CollWidth-CollHalf-1:0] high;
+    logic [CollWidth-CollHalf-1:0] high_borrow;
+    low = {1'b0, a[CollHalf-1:0]} - {1'b0, b[CollHalf-1:0]};
+    high = a[CollWidth-1:CollHalf] - b[CollWidth-1:CollHalf];
+    high_borrow = a[CollWidth-1:CollHalf] - b[CollWidth-1:CollHalf] - 1'b1;
+    return a != b && !(low[CollHalf] ? high_borrow[CollWidth-CollHalf-1] :
+        high[CollWidth-CollHalf-1]);
   endfunction
 
   // Bytes of a piece

@@ -84,6 +84,22 @@ module kz_ar_tx_window
     logic [AckBitmapWidth-1:0] bitmap;
   } match_t;
 
+  // count - acked <= sent, where sent is below 2^DistWidth. The low bits of
+  // the difference are compared, and its high bits must be zero, which they
+  // are when the count's high bits equal the acked count's plus the low
+  // borrow. A full-width subtract and compare missed the clock at some seeds.
+  function automatic logic ack_recent(input seq_t count, input seq_t acked, input dist_t sent);
+    logic [DistWidth:0] low;
+    logic               high_zero;
+    low = {1'b0, count[DistWidth-1:0]} - {1'b0, acked[DistWidth-1:0]};
+    if (low[DistWidth]) begin
+      high_zero = count[SeqWidth-1:DistWidth] == acked[SeqWidth-1:DistWidth] + 1'b1;
+    end else begin
+      high_zero = count[SeqWidth-1:DistWidth] == acked[SeqWidth-1:DistWidth];
+    end
+    return high_zero && low[DistWidth-1:0] <= sent;
+  endfunction
+
   // Oldest marked slot from the acknowledged one on
   function automatic pick_t oldest_marked(input slot_mask_t marks, input slot_t first);
     slot_mask_t rotated;
@@ -155,7 +171,7 @@ module kz_ar_tx_window
       match_q.waited <= active_i && !start_i && reply_q.valid && reply_q.kind == KindWait &&
           reply_q.src == succ_i;
       match_q.whole  <= reply_q.ack.whole;
-      match_q.recent <= reply_q.ack.count - acked_q <= seq_t'(unacked_sent);
+      match_q.recent <= ack_recent(reply_q.ack.count, acked_q, unacked_sent);
       match_q.count  <= reply_q.ack.count;
       match_q.bitmap <= reply_q.ack.bitmap;
     end
