@@ -550,26 +550,24 @@ its test plan `doc/ar_verification.rst`. It is not yet part of a release.
 The engine's figures come from its own testbench (up to 16 engines on a network
 model with 10 to 30 cycles of delay, memory models with a mean latency of 100
 cycles), from the router's network testbench with an engine and a memory model
-at every node, and from synthesis on ASAP7. The latency and bandwidth rows were
-measured after the forwarding fix and before the last timing changes (a
-registered resend pick, a split integer adder, two registered planner adders)
-and before the mends of the current tree, which pass `make test-ar` but were
-not measured again (`make perf-ar` and `make perf` were not run). The rows of
-`make test-net` and `make test-ar` come from the final CI run.
+at every node, and from synthesis on ASAP7. The rows of `make perf-ar`, of the
+`ar_latency` run of `make perf` and of `make synth-ar` were measured on the
+current tree. Of `make perf` only `ar_latency` was run. The rows of `make
+test-net` and `make test-ar` come from the final CI run.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Reduction rate | 128 bits per cycle in each type | one flit per cycle, back to back, in every type and operation (3,000,000 flits checked against the reference arithmetic) | `make test-unit` (`unit_ar_reduce`) |
 | Engine tests | all pass | 70 of 70: every type and operation with special values, rings of 1, 2, 3 and 16, shapes 4x4x1, 1x4x4 and 4x1x4, copy, in place and apart, uneven and empty chunks, back to back, a scattered 7 x 2 x 1 grid, buffers across every address boundary from 2^12 to 2^47 and up to the top of the space, drops, reordering, late and held-back packets, late doorbell, partner behind, stale and ejected packets, every error cause, abort flood and halt, reset of one engine, APB in the first cycle after reset, random mixes, and the directed cases of a queued collective after a communicator change, retry counting over replies, sends after a failure, an abort at a halt clear, repeated acks, a ninth beat without TLAST, ready in reset, packets lost past the window's slot wrap, every event counter against the packets the network saw, aborts on rings of one, an abort while a forwarded packet stands half sent at a held ingress, and a late doorbell on chunks of a few pieces | `make test-ar` |
-| Bus bandwidth, 1 MiB fp32 sum, 16 engines in 4x4, memory latency 100 | at least 11 bytes/cycle/node (set for 4x4x4 routers) | 11.13 bytes/cycle/node on the network model | `make perf-ar` (`ar_perf_bandwidth`) |
-| 256-byte fp32 all-reduce, memory latency 100 | at most 3,000 cycles on 4x4x4 routers | 2,618 cycles on 4x4x4 routers on link models, no probe and no retransmission; 1,693 to 1,889 cycles on 16 engines in 4x4 on the network model | `make perf` (`ar_latency`), `make perf-ar` (`ar_perf_latency`) |
+| Bus bandwidth, 1 MiB fp32 sum, 16 engines in 4x4, memory latency 100 | at least 11 bytes/cycle/node (set for 4x4x4 routers) | 11.12 bytes/cycle/node on the network model | `make perf-ar` (`ar_perf_bandwidth`) |
+| 256-byte fp32 all-reduce, memory latency 100 | at most 3,000 cycles on 4x4x4 routers | 2,780 cycles on 4x4x4 routers on link models, no probe and no retransmission; 1,763 to 1,927 cycles on 16 engines in 4x4 on the network model | `make perf` (`ar_latency`), `make perf-ar` (`ar_perf_latency`) |
 | All-reduce of every type and operation on 4x4x1 routers, 1 to 513 elements, in place and apart, three at a time from the queue | every node's bits equal to the reference | 9 collectives exact at all 16 nodes, host traffic intact | `make test-net` (`ar_types`) |
 | A link failing at a random cycle during an all-reduce, full firmware loop, 4x4x1 | completes without error with the reference's bits | exact at every node; 74 packets sent again with the fault 800 cycles in, 0 with it later | `make test-net` (`ar_link_fault_early`, `ar_link_fault`, `ar_link_layer_fault` on link layers) |
 | A node dying in mid-collective, 4x4x1 | every survivor halts with the collective's number within the receive timeout plus twice the retry limit times the retransmit time plus 2,000 cycles; the next collective on the live nodes completes | the last survivor halted 8,402 cycles after the death (bound 22,480), every survivor's first-error record names the same collective, and the next collective on a 5 x 3 grid of the 15 live nodes was exact | `make test-net` (`ar_node_death`) |
 | Epoch change with THROTTLE_GAP 20 under a collective and host traffic, ejections forced, 4x4x1 | engine packets ejected are dropped and recovered, a reinjected host packet waits at most one gap and one packet, results exact | 6 engine packets ejected, each counted by the engine and recovered, 157 host packets reinjected, longest wait 20 cycles (bound 31), results exact | `make test-net` (`ar_epoch`) |
 | Host traffic at 0.2 flits/node/cycle during collectives, 4x4x1 | no host packet lost or changed, collectives correct | 9,727 host packets delivered intact, 3 collectives exact | `make test-net` (`ar_host_load`) |
-| Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack | worst setup slack -95.8 ps (seed 0, 16 endpoints), -56.9 ps (seed 1, 7 endpoints), -48.7 ps (seed 2, 8 endpoints); the worst path at seeds 0 and 2 is an event counter, at seed 1 the combine walker's chunk offset. The read and write addresses had at least 211 ps over seeds 0 to 38 on the tree before the receiver's duplicate mend | `make synth-ar`, `SYNTH_SEED=1`, `SYNTH_SEED=2` |
-| Cells and area after synthesis | | 106,625 cells (26,230 registers, 26 register-file macros), 19,499 um2 (seed 0) | `make synth-ar` |
+| Synthesis, ASAP7 slow corner, 1.876 ns, ideal clocks | no negative slack | worst setup slack +52.5 ps at seed 0, +6.2 ps at seed 1 and +32.0 ps at seed 2. Over seeds 0 to 38, 23 meet and 16 miss: median +11.3 ps, mean +6.6 ps, best +73.6 ps, worst -151.1 ps (seed 4) | `make synth-ar`, `SYNTH_SEED=n` for n from 1 to 38 |
+| Cells and area after synthesis | | 107,275 cells (26,563 registers, 26 register-file macros), 19,668 um2 (seed 0) | `make synth-ar` |
 | Mutants of the engine | each killed, or proved equivalent | 15 rows, all run in CI: 13 killed (M76, M77, M79 and M82 by the tests written for them, `ar_abort_held_packet`, `ar_counters`, `ar_late_small_chunks` and `ar_flood_ring_one`), M73 proved equivalent with eqy and M78 with a SymbiYosys miter, none waived | `make mutants` |
 
 ### Known issues of the all-reduce engine
@@ -577,32 +575,42 @@ not measured again (`make perf-ar` and `make perf` were not run). The rows of
 The engine is built complete and passes its tests, but it is not yet closed:
 coverage, formal proofs and layout are still to do.
 
-- Synthesis misses 533 MHz by 95.8 ps at seed 0, 56.9 ps at seed 1 and
-  48.7 ps at seed 2 with ideal clocks (`make synth-ar` on the current tree).
-  On the tree before the receiver's duplicate mend it missed at every seed
-  from 0 to 38 (`make synth-ar SYNTH_SEED=n`, run by hand: worst -137.6 ps,
-  best -21.6 ps, median -57.8 ps); that sweep was not run again. The failing
-  paths move from seed to seed, because synthesis builds ripple-carry adders
-  wherever its estimate shows spare time and buffers wide fan-outs
-  differently each run. Over those 39 seeds the combine walker's chunk offset
-  failed in 36, the event counters' saturating add (the counter block shared
-  with the router) in 28, the transmit walker's piece in 21 and the planner in
-  17, and the read and write addresses kept at least 211 ps at every seed. On
-  the current tree the worst path at seeds 0 and 2 is an event counter and at
-  seed 1 the combine walker's chunk offset. The router's ingress TREADY, which
-  the local-port budget shared with the router delivers 1,300 ps after the
-  edge, left the engine 113.5 ps short into the host buffer at seed 1 before
-  the mend. No layout has been run.
+- Synthesis meets 533 MHz with ideal clocks at seeds 0, 1 and 2 but misses at
+  16 of the seeds 0 to 38 (`make synth-ar SYNTH_SEED=n`, run by hand, worst
+  -151.1 ps). The failing paths move from seed to seed, because synthesis
+  builds ripple-carry adders wherever its estimate shows spare time and
+  buffers wide fan-outs differently each run. Grouped by the register they
+  start from, the paths that fail are these.
+
+  | Path | Seeds | Worst (ps) |
+  |---|---|---|
+  | combine path's operand pop pointer into the receiver's run count, and at one seed into itself | 5 | -45.1 |
+  | forward queue's head slot, through the new-packet take, into the receive sequence, the walker's piece and step, and the window's next sequence | 4 | -29.5 |
+  | scheduler's descriptor into its range ends | 3 | -34.4 |
+  | receiver's abort register into the scheduler's failure decision and the registers it loads | 1 | -151.1 |
+  | memory master's held request into its write order and table | 1 | -35.6 |
+  | scheduler's collective number into the abort flood's job queue | 1 | -28.9 |
+  | receiver's consumed count into its advertised lead | 1 | -20.8 |
+  | window's acked count into its done flag | 1 | -12.5 |
+
+  The event counters, the combine walker, the planner, the packet buffers,
+  the read and write addresses and the window's resend pick fail at no seed.
+  No layout has been run.
 - While the ack count is capped below a stored packet, the sender sees that
   packet as missing, because the ack's bitmap starts above the count, and
   sends it again at each expiry. This costs link time while a member combines
-  slowly (`ar_counters`, the stages with slow memory). The receiver counted
-  such a copy as stale, without the ack a duplicate forces, when it found no
-  free slot; that is mended on the current tree.
-- The engine's testbench and network build were run in Verilator only in part:
-  the engine testbench's Verilator build takes over 30 minutes, so its tests
-  run in the simulator alone in CI, and its lines are not in any coverage
-  figure yet.
+  slowly (`ar_counters`, the stages with slow memory).
+- `ar_counters` sees the stale-packet counter rise with no stale packet
+  injected, in the stage with a member 4,000 cycles late and at some seeds
+  also in the stage with slow memory. It passes at its own seed in the
+  simulator, which CI runs, but fails there at 9 of the seeds 1 to 24 and in
+  Verilator at its own seed (`make test-ar-verilator`). The tree before the
+  last timing mends fails at 9 of the same 24 seeds too, at other seeds. The
+  cause is not yet found, so whether the receiver or the test is at fault is
+  open.
+- CI runs the engine's tests in the simulator only, and the engine's lines
+  are not in any coverage figure yet. `make test-ar-verilator` builds and
+  runs them in Verilator in about 8 minutes on eight cores, by hand.
 - The 1 MiB figures on 4x4x4 routers (bus bandwidth with and without a failed
   link, a link failing in a 1 MiB all-reduce over several seeds) and the
   engine's 4x4x4 tests of `make test-net-long` were not run: 64 nodes ran at
