@@ -991,6 +991,16 @@ The RTL was shaped for that clock in these places.
   The carry out of the second half picks the address bits above the piece
   number from two values formed when the phase starts, so no carry runs
   further than 12 bits in a cycle, whatever adder synthesis builds.
+* The order of two collective numbers and the window's check that an ack
+  lies between the acknowledged and sent counts take their borrows in
+  halves: the sign of the collective difference comes from two upper-half
+  subtracts chosen by the lower half's borrow, and the ack's high bits are
+  compared for equality with the acknowledged count's, plus the low borrow.
+  The abort check puts the first in front of a wide fan-out.
+* Counts that a late ready or take moves are kept as two counts that each
+  only step up (the packet buffers' ends written and read, the walker's
+  queue pointers), because synthesis built an up-and-down count as one adder
+  with the late signal choosing its operand.
 * The memory master registers AR and AW, puts two-beat skid buffers on R and
   W, compares every write row in parallel, and splits the copy address carry.
 * The flood registers its duplicate compares, the registers decode the address
