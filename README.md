@@ -227,12 +227,10 @@ builds' and the engine builds' on 4x4x1), the 70 link tests of `make
 test-link` and the 70 engine tests of `make test-ar` in the simulator, the
 router's network tests, the link tests and the unit testbenches in Verilator
 for coverage, the formal jobs and the mutants. On a clean clone of the tree
-before the commits that since changed only documents and the mutant runner's
-message for a lost line (printed only by a failing row), it took 27 minutes
-47 seconds (1,667 s) on eight cores with nothing else running, within the half
-hour aimed at. The longest
-step is the proof of mutant M56, which took 26 minutes 31 seconds and starts
-first. Its summary counted 395 results passed and none failed, and the mutant
+before this paragraph was last changed, it took 28 minutes 59 seconds
+(1,739 s) on eight cores with nothing else running, within the half hour
+aimed at. The longest step is the proof of mutant M56, which took 27 minutes
+22 seconds and starts first. Its summary counted 395 results passed and none failed, and the mutant
 runs printed 82 rows, 77 killed, 4 proved equivalent, none survived and 1
 waived.
 
